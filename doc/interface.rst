@@ -1,0 +1,1203 @@
+.. ============================================================================
+.. interface.rst : Comrie-PSD interface specification
+.. ============================================================================
+
+==========================================
+Comrie-PSD Interface Specification
+==========================================
+
+1 Design
+========
+
+Comrie-PSD is the digital core of a 16-channel readout ASIC for organic
+scintillators. Each channel receives 14-bit ADC samples at 266.67 MSPS. The
+block finds every pulse, measures eight features of it, classifies it with a
+boosted-tree model of up to 64 complete trees of depth 6, and drives one
+decision strobe per pulse exactly L cycles after the pulse's trigger sample.
+Decision records can be written to an event ring in system memory over AXI4
+and binned into an on-chip score-versus-energy histogram.
+
+The block runs on one clock, clk_i, at 533.33 MHz. The datapath, the APB4
+slave and the AXI4 master share it. Each channel delivers a sample every
+second cycle, so one front-end pipeline serves a pair of channels and one tree
+engine serves all sixteen.
+
+2 Ports
+=======
+
+The ports of cm_top are listed below. Vectors indexed by channel use bit c
+(or element c) for channel c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk_i
+     - in
+     - 1
+     - Clock, 533.33 MHz
+   * - rst_ni
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously
+   * - adc_valid_i
+     - in
+     - 16
+     - Sample valid per channel
+   * - adc_data_i
+     - in
+     - 16 x 14
+     - Sample code per channel, unsigned
+   * - sync_i
+     - in
+     - 1
+     - Timestamp sync, asynchronous, rising edge active
+   * - decision_neutron_o
+     - out
+     - 16
+     - Neutron strobe per channel
+   * - decision_gamma_o
+     - out
+     - 16
+     - Gamma strobe per channel
+   * - decision_pileup_o
+     - out
+     - 16
+     - Pile-up strobe per channel
+   * - decision_saturated_o
+     - out
+     - 16
+     - Saturated strobe per channel
+   * - psel_i, penable_i, pwrite_i
+     - in
+     - 1 each
+     - APB4 control
+   * - paddr_i
+     - in
+     - 16
+     - APB4 byte address
+   * - pwdata_i
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb_i
+     - in
+     - 4
+     - APB4 write strobes
+   * - pprot_i
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - pready_o
+     - out
+     - 1
+     - APB4 ready
+   * - prdata_o
+     - out
+     - 32
+     - APB4 read data
+   * - pslverr_o
+     - out
+     - 1
+     - APB4 error
+   * - axi_awid_o
+     - out
+     - 4
+     - Write address ID (0 event ring, 1 waveform ring)
+   * - axi_awaddr_o
+     - out
+     - 32
+     - Write address, 8-byte aligned
+   * - axi_awlen_o
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - axi_awsize_o
+     - out
+     - 3
+     - Always 3 (8 bytes)
+   * - axi_awburst_o
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - axi_awlock_o
+     - out
+     - 1
+     - Always 0
+   * - axi_awcache_o
+     - out
+     - 4
+     - Always 4'b0011
+   * - axi_awprot_o
+     - out
+     - 3
+     - Always 3'b000
+   * - axi_awvalid_o, axi_awready_i
+     - out, in
+     - 1 each
+     - Write address handshake
+   * - axi_wdata_o
+     - out
+     - 64
+     - Write data
+   * - axi_wstrb_o
+     - out
+     - 8
+     - Always 8'hFF
+   * - axi_wlast_o
+     - out
+     - 1
+     - Last beat of a burst
+   * - axi_wvalid_o, axi_wready_i
+     - out, in
+     - 1 each
+     - Write data handshake
+   * - axi_bid_i
+     - in
+     - 4
+     - Write response ID
+   * - axi_bresp_i
+     - in
+     - 2
+     - Write response (OKAY, EXOKAY, SLVERR, DECERR)
+   * - axi_bvalid_i, axi_bready_o
+     - in, out
+     - 1 each
+     - Write response handshake
+   * - irq_o
+     - out
+     - 1
+     - Level interrupt
+
+3 Clock, reset and cycle numbering
+==================================
+
+3.1 Cycles
+----------
+
+Every time in this specification is counted in rising edges of clk_i. An
+input is said to arrive at edge n when it is sampled at rising edge n. An
+output is said to be driven at edge n when it holds its value when sampled at
+rising edge n. The cycle number k counts edges from the end of reset. Edge 0
+is the third rising edge at which rst_ni is sampled high, and k increases by
+one at every edge. Slots, stamps and the timestamp are defined on k.
+
+3.2 Reset
+---------
+
+rst_ni is asserted asynchronously and released synchronously inside the block.
+A reset clears every control register, pointer, counter, queue and flag to
+the values given in this specification. The contents of the model memory are
+undefined after reset and must be loaded before a run. The histogram is
+cleared by hardware after every reset (section 13).
+
+While reset is asserted and until edge 0, pready_o is low, axi_awvalid_o and
+axi_wvalid_o are low, axi_bready_o is low, every decision strobe is low,
+irq_o is low and adc_valid_i is ignored. The block has one clock domain and
+one reset. rst_ni must be asserted together with the resets of the AXI
+interconnect and of the APB bridge, because AXI allows a valid signal to fall
+in mid-burst only when both sides are reset. A reset of the block alone is
+supported only while STATUS.IDLE is set.
+
+4 Sample input
+==============
+
+4.1 Slots
+---------
+
+The channels are grouped in pairs. Pair p holds channels 2p and 2p+1. Channel
+c owns the slot edges k with k mod 2 = c mod 2. A sample that arrives at edge
+n (adc_valid_i[c] high) is taken by the first slot edge s of its channel with
+s > n. Its age s - n is 1 or 2. A channel delivering a sample every second
+cycle, at either phase, has every sample taken exactly once.
+
+The samples of a channel form a sequence x[m] indexed by m. The port edge of
+sample m is the edge at which its valid arrived.
+
+4.2 Overrun and underrun
+------------------------
+
+An overrun happens when a valid arrives at an edge that is not a slot edge of
+its channel while the previous sample has not been taken yet. The new sample
+is dropped. An underrun happens when a slot edge finds no new sample since the
+previous slot. The slot then repeats the previous sample (code and saturation
+mark) and marks it repeated. A repeated sample's port edge is the previous
+sample's port edge plus 2.
+
+Overruns and underruns are counted per channel (CH_OVERRUNS, CH_UNDERRUNS)
+only while CTRL.RUN is set and the channel is enabled, and an underrun is
+counted only after the channel's first sample of the run. Each raises its
+interrupt cause.
+
+4.3 Saturation
+--------------
+
+A sample is saturated when its code is at or above SAT_HIGH, or at or below
+SAT_LOW, of its channel.
+
+5 Trigger
+=========
+
+5.1 Runs and the first sample
+-----------------------------
+
+A run starts with a write of CTRL.RUN = 1 (accepted only while STATUS.IDLE is
+set). If the write completes at edge x, the first sample of the run on an
+enabled channel is the first sample that is not repeated and whose slot edge
+is at or after x + 2. It is the seed, with index n0. The trigger evaluates the
+samples of the run from the seed on. A write of CTRL.RUN = 0 completing at
+edge x stops triggering for samples whose slot edge is at or after x + 2.
+Pulses already triggered finish.
+
+5.2 Signal and baseline
+-----------------------
+
+The polarity-corrected sample is s[n] = x[n] when POLARITY = 0 and
+s[n] = 16383 - x[n] when POLARITY = 1. The baseline tracker B is an unsigned
+number with 8 fractional bits (22 bits). The baseline-subtracted signal is
+
+    y[n] = s[n] - floor(B[n] / 256)
+
+a signed 15-bit value, where B[n] is the tracker before it takes any sample
+of step n. At the seed, B[n0] = 256 s[n0]. After step n,
+
+    B[n+1] = B[n] + floor((256 s[n - PRE] - B[n]) / 2^BASELINE_SHIFT)   when c[n] >= PRE + 1
+    B[n+1] = B[n]                                                         otherwise
+
+where PRE is the channel's pre-trigger length and c[n] is the number of
+consecutive samples up to and including n that are not frozen (c counts from
+the seed, saturates at 31, and returns to 0 at a frozen sample). This keeps
+every sample from a pulse's gate start to the end of its freeze out of the
+baseline. The floor is an arithmetic shift of a signed difference.
+
+5.3 Trigger states
+------------------
+
+Each channel has one state per sample, START, ARMED, DEAD or WAIT_REARM, and
+an attempt flag. THR and REARM are the channel's trigger and re-arm
+thresholds, with 1 <= REARM <= THR. The state of the seed is START. For each
+sample n of the run, in state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Action at sample n
+   * - START
+     - If n >= n0 + 16 and y[n] < REARM, the next sample is ARMED. Not frozen.
+   * - ARMED
+     - If RUN applies to n and y[n] >= THR, sample n is the trigger sample
+       n_t. The attempt flag is cleared and the next sample is DEAD.
+       Otherwise the next sample is ARMED. Not frozen, except the trigger
+       sample itself.
+   * - DEAD
+     - Frozen. If y[n] < REARM, the attempt flag is set. Else, if
+       y[n] >= THR and the attempt flag is set, the attempt is a dead-time
+       loss, counted in CH_LOSSES, and the attempt flag is cleared. Sample
+       n_t + DT - 1 is the last DEAD sample, and the sample after it is ARMED
+       when the attempt flag is set, else WAIT_REARM.
+   * - WAIT_REARM
+     - Frozen. If y[n] < REARM, the next sample is ARMED.
+
+DT is the channel's effective dead time in samples (section 9.3). A pulse lost
+in the dead time therefore neither pulls the baseline nor triggers after the
+dead time ends. Triggers are counted in CH_TRIGGERS.
+
+5.4 Gates
+---------
+
+The gate start of a pulse is g = n_t - PRE. Its long gate holds samples g to
+g + LONG - 1. The register rules of section 14 keep PRE + PEAK_WINDOW <= LONG,
+SHORT <= LONG and every tail start below LONG for enabled channels.
+
+5.5 Pile-up
+-----------
+
+The lagged derivative is d[n] = s[n] - s[n - LAG], with LAG from 1 to 8 and
+every sample before the seed taken as s[n0]. Sample n is a rising edge when
+d[n] >= PU_THR and d[n-1] < PU_THR (d[n0 - 1] is taken as 0). A pulse is
+pile-up when two or more rising edges fall in its long gate.
+
+5.6 Sequence numbers and stamps
+-------------------------------
+
+Each channel numbers its triggers from 0 at the start of a run, 16 bits,
+wrapping. The stamp of a pulse is the cycle number of the trigger sample's
+port edge, modulo 8,192. Its timestamp TS(n_t) is the timestamp at that edge
+(section 7).
+
+6 Features
+==========
+
+All features are computed over the gate of the pulse from the
+baseline-subtracted samples with the baseline frozen at the trigger,
+
+    b = floor(B[n_t] / 256),   v[m] = s[m] - b
+
+so v[m] is signed and can be negative. sat21(z) clamps z to the signed 21-bit
+range [-2^20, 2^20 - 1]. SUM_SHIFT is an arithmetic right shift (floor).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 80
+
+   * - Index
+     - Feature
+     - Definition
+   * - 0
+     - short
+     - sat21(floor(sum of v[m], m = g .. g + SHORT - 1, / 2^SUM_SHIFT))
+   * - 1
+     - long
+     - sat21(floor(sum of v[m], m = g .. g + LONG - 1, / 2^SUM_SHIFT))
+   * - 2
+     - tail1
+     - sat21(floor(sum of v[m], m = g + TAIL1 .. g + LONG - 1, / 2^SUM_SHIFT))
+   * - 3
+     - tail2
+     - sat21(floor(sum of v[m], m = g + TAIL2 .. g + LONG - 1, / 2^SUM_SHIFT))
+   * - 4
+     - peak
+     - P = max of v[m], m = n_t .. n_t + PEAK_WINDOW - 1
+   * - 5
+     - rise
+     - m90 - m10 (section 6.1)
+   * - 6
+     - energy
+     - sat21(floor(long x GAIN / 2^ENERGY_SHIFT) + ENERGY_OFFSET), long being
+       feature 1, GAIN unsigned 16-bit, ENERGY_OFFSET signed 16-bit
+   * - 7
+     - flags
+     - bit 0 saturated (a saturated sample in the long gate), bit 1 pile-up
+       (section 5.5), bit 2 negative tail (the unshifted tail1 sum is
+       negative), bit 3 CFD early (section 7.2), bit 4 underrun (a repeated
+       sample in the long gate), other bits 0
+
+Because y[n_t] >= THR >= 1, the peak P is at least 1.
+
+6.1 Rise time
+-------------
+
+The rise window holds samples g to n_t + PEAK_WINDOW - 1. m10 is the first
+sample of the window with 10 v[m] >= P, and m90 the first with
+10 v[m] >= 9 P. Both exist because the peak sample satisfies both, and
+m10 <= m90.
+
+7 Timestamp and constant-fraction time
+======================================
+
+7.1 Timestamp
+-------------
+
+The timestamp TS is a 48-bit cycle counter. TS(0) = 0 and TS(k+1) = TS(k) + 1
+modulo 2^48, except on a sync load. sync_i passes through a two-flop
+synchronizer. When sync_i is sampled high at edge e after being sampled low at
+edge e - 1, then TS(e + 4) = SYNC_VALUE (the value of SYNC_HI and SYNC_LO at
+edge e), and counting continues from there. A sync load never moves a release
+(section 10). For sync_i driven asynchronously, e is uncertain by one edge.
+
+7.2 Constant-fraction time
+--------------------------
+
+The CFD level is cf P, with cf the channel's CFD_FRACTION (1 to 255). The
+crossing sample m_c is the first sample of the rise window with
+256 v[m] >= cf P. It exists because the peak sample satisfies it.
+
+If m_c = g, the crossing is early. Flag bit 3 is set, the fraction q is 0 and
+the time base is TS(n_t) - 2 PRE.
+
+Otherwise, with a = v[m_c - 1] and b = v[m_c], the fraction is
+
+    q = max { k in 0 .. 15 : 16 (16 a + k (b - a)) < cf P }
+
+and the time base is TS(n_t) + 2 (m_c - 1 - n_t), modulo 2^48. The set always
+holds k = 0. The record carries the time base and q, which place the crossing
+at time base + 2 q / 16 cycles.
+
+8 Tree model
+============
+
+8.1 Evaluation
+--------------
+
+The model holds T trees (MODEL.T, 1 to 64) of depth 6, a base score and, per
+channel, a score threshold. Each tree has 63 node words in heap order and 32
+leaf-pair words. Evaluation of tree t starts at the root with path p = 0. At
+level d (0 to 5) the node is word 2^d - 1 + p, and its test gives a branch bit
+b. The next path is 2p + b. After level 5 the leaf is the low half of leaf pair
+p5 when b5 = 0 and the high half when b5 = 1, where p5 is the level-5 path.
+
+The score is the base score plus the sum of the leaves of trees 0 to T - 1, a
+signed 24-bit value (it cannot overflow). The class is decided in this order:
+saturated when flag bit 0 is set, pile-up when flag bit 1 is set, neutron when
+the score is at least the channel's SCORE_THRESHOLD, gamma otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Class
+     - Code
+     - Strobe
+   * - gamma
+     - 0
+     - decision_gamma_o
+   * - neutron
+     - 1
+     - decision_neutron_o
+   * - pile-up
+     - 2
+     - decision_pileup_o
+   * - saturated
+     - 3
+     - decision_saturated_o
+
+8.2 Node words
+--------------
+
+A node word has 25 bits. Bit 24 selects the node type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Type
+     - Bits
+     - Field
+   * - threshold
+     - 24
+     - 0
+   * -
+     - 23:21
+     - feature index i
+   * -
+     - 20:0
+     - threshold th, signed
+   * - ratio
+     - 24
+     - 1
+   * -
+     - 23:21
+     - feature index i
+   * -
+     - 20:18
+     - feature index j
+   * -
+     - 17:14
+     - shift k
+   * -
+     - 13:2
+     - constant c, unsigned
+   * -
+     - 1:0
+     - reserved, written as 0
+
+A threshold node branches right (b = 1) when f_i >= th. A ratio node branches
+right when f_i 2^k >= f_j c, compared exactly as signed integers. A leaf pair
+word holds leaf 0 in bits 15:0 and leaf 1 in bits 31:16, each signed.
+
+9 Engine timing and latency
+===========================
+
+9.1 Holding and arbitration
+---------------------------
+
+The engine takes one tree per cycle. A pulse occupies it for exactly T
+consecutive cycles. The cycle of a pulse's first tree is its issue edge t_i.
+
+The features of a pulse are held at edge
+
+    t_h = s_t + F(ch),   F(ch) = 2 (LONG - PRE) + 102
+
+where s_t is the slot edge of the trigger sample and LONG and PRE are the
+channel's. A held pulse can issue at any edge t >= t_h + 2 at which the
+engine is free, that is no earlier pulse issues a tree at t. At every free
+edge the engine starts the eligible pulse that comes first in round-robin
+order after the channel of the last started pulse (channel 0 first after
+reset). This model decides the order of all records.
+
+9.2 Latency parts
+-----------------
+
+The engine wait of a pulse is t_i - t_h. The decision of a pulse is presented
+to the release stage at edge t_d = t_i + T - 1 + 28, and its release edge is
+t_r = stamp + L. The parts of the latency are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Part
+     - Meaning
+     - Exact value
+   * - A
+     - largest port age
+     - 2
+   * - F(ch)
+     - trigger slot edge to features held
+     - 2 (LONG - PRE) + 102
+   * - W
+     - largest engine wait
+     - 15 T + max(T - 1, 2)
+   * - P_e
+     - first tree to decision presented
+     - T - 1 + 28
+   * - R
+     - decision presented to earliest release
+     - 3
+
+The smallest safe latency is
+
+    L_min = A + max over enabled channels of F(ch) + W + P_e + R
+
+(the F term is 0 when no channel is enabled). cm_regs shows it in
+LATENCY_MIN, refuses a write of LATENCY below it and refuses a run start while
+LATENCY is below it. At T = 32 with LONG = 64 and PRE = 8 it is 789.
+
+9.3 Effective dead time
+-----------------------
+
+The effective dead time of a channel, in samples, is
+
+    DT = max(DEAD_TIME, LONG, ceil((W + 1) / 2), ceil(L / 16))
+
+It keeps a channel's next gate clear of the previous one, its holding slot
+free before its next features arrive (two triggers are at least 2 DT >= W + 1
+cycles apart) and its release queue of eight entries from overflowing. It is
+shown in CH_DEAD_TIME_EFF. Every loss in the block is a counted dead-time
+loss, so the engine never loses a pulse.
+
+9.4 Utilization
+---------------
+
+ENGINE_BUSY counts edges at which a tree is issued, and ENGINE_CYCLES counts
+every edge, so that their ratio is the engine utilization. WAIT_MAX holds the
+largest engine wait since it was last cleared.
+
+10 Release
+==========
+
+The release stage keeps one in-order queue of eight entries per channel and a
+13-bit release counter equal to k modulo 8,192. The strobe of a decision's
+class on its channel is driven at edge t_r = stamp + L, for exactly one edge,
+so that every strobe lands exactly L cycles after the port edge of its trigger
+sample. Any number of channels can release at one edge. A sync load has no
+effect on releases.
+
+A decision is late when (t_r - t_d) modulo 8,192 is below R or above 4,095.
+A late decision is dropped, counted in LATE_COUNT and raises its interrupt
+cause. L_min and the idle-only configuration rule keep this from happening.
+
+11 Record fabric
+================
+
+Each decision record is routed by its channel's CH_SINKS table. Bit
+3 x class + sink is set when records of that class go to that sink. Sink 0 is
+the event ring, sink 1 the waveform ring and sink 2 the histogram. Each sink
+has its own queue, so that one full sink never holds back another, and the
+engine is never stalled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Sink
+     - Queue
+     - A copy that finds the queue full
+   * - event ring
+     - 8 records
+     - is dropped and counted in FAB_DROP_EVENT
+   * - waveform ring
+     - none
+     - is counted in FAB_DROP_WAVE (waveform capture is not in this release)
+   * - histogram
+     - 4 hits
+     - is dropped and counted in FAB_DROP_HIST
+
+12 Event ring
+=============
+
+12.1 Record format
+------------------
+
+An event record is five 64-bit words (40 bytes), written in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - channel
+   * -
+     - 5:4
+     - class
+   * -
+     - 23:8
+     - sequence number
+   * -
+     - 47:24
+     - score, signed
+   * -
+     - 60:48
+     - stamp
+   * - 1
+     - 3:0
+     - CFD fraction q
+   * -
+     - 51:4
+     - time base (48 bits)
+   * - 2
+     - 20:0, 41:21, 62:42
+     - features 0, 1, 2
+   * - 3
+     - 20:0, 41:21, 62:42
+     - features 3, 4, 5
+   * - 4
+     - 20:0, 41:21
+     - features 6, 7
+   * -
+     - 55:42
+     - baseline b
+   * - any
+     - other bits
+     - 0
+
+12.2 Pointers and space
+-----------------------
+
+The ring occupies RING_SIZE bytes from RING_BASE. RING_WPTR and RING_RPTR are
+byte offsets, multiples of 8, below RING_SIZE. The block writes entries at the
+write pointer, and the host consumes them up to the write pointer and then
+writes the read pointer. The used space is (WPTR - RPTR) mod SIZE and the
+free space is SIZE - 8 - used. An entry can wrap from the ring end to its
+base.
+
+Records are taken from the event queue in order. A record is written only if
+its 40 bytes fit in the free space, computed with every earlier accepted
+entry counted as used. Otherwise it is dropped whole and counted in
+RING_DROPS. RING_WPTR advances past an entry only after every burst of that
+entry has returned OKAY (or EXOKAY), in entry order.
+
+The watermark cause is raised at any edge at which RING_WMARK is not 0 and
+the used space is at least RING_WMARK.
+
+12.3 Bursts
+-----------
+
+Each entry is written by INCR bursts of at most 16 beats, each starting at the
+entry's start or where the previous burst of the entry ended, and split so that
+no burst crosses a 4 KB boundary or the ring end. The event ring uses AWID 0.
+The two rings share the AW and W channels, alternating by burst when both have
+one ready, and a ring's turn is spent only when its AW is accepted. W beats
+follow the AW order and never precede their burst's AW handshake. Several
+bursts can be outstanding. Payloads are stable while valid is high and ready
+is low.
+
+12.4 Errors and restart
+-----------------------
+
+A SLVERR or DECERR response stops the ring. A stopped ring issues no new AW,
+completes every burst already accepted (all its W beats and its response),
+and then discards its queued and new entries. Every entry that is not
+committed (the failing one, later ones in flight, queued and new ones) is
+counted once in RING_DROPS. RING_STATUS shows STOPPED, and DRAINING until the
+last outstanding response has returned. The error cause is raised. A stopped
+ring does not hold STATUS.IDLE low, and the other ring keeps running.
+
+Writing RING_CTRL.ENABLE = 1 to a stopped or disabled ring restarts it with
+RING_WPTR set to RING_RPTR. The write is refused while the ring is DRAINING.
+A disabled ring drops and counts every entry routed to it.
+
+13 Histogram
+============
+
+The histogram has 64 x 64 bins of 24 bits that saturate at 2^24 - 1. A hit
+from a record with score S and energy E (feature 6) increments bin
+64 sb + eb, where
+
+    sb = clamp(floor((S - SCORE_OFFSET) / 2^SCORE_SHIFT), 0, 63)
+    eb = clamp(floor((E - ENERGY_OFFSET) / 2^ENERGY_SHIFT), 0, 63)
+
+Every hit counts exactly, including back-to-back hits on one bin. The
+histogram accepts at most one hit every second cycle, and its queue holds
+four. Writing HIST_CTRL.CLEAR = 1 starts a sweep of 4,096 cycles that sets
+every bin to 0. A sweep also runs after every reset. Hits that arrive during a
+sweep are dropped and counted in HIST_DROPS. STATUS.HIST_CLEARING is set
+while a sweep runs. Bins are read through the histogram window.
+
+14 Registers
+============
+
+14.1 Access rules
+-----------------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Unused bits read as 0
+and are ignored on write. PSTRB selects the bytes written. Reads and writes
+may add wait states, and a read or write completes within 64 cycles. A
+transfer returns PSLVERR, and changes nothing, in these cases:
+
+- the address is unmapped,
+- a write to a read-only register other than a counter,
+- a write of a field outside its range,
+- a write marked idle-only while STATUS.IDLE is clear, which also raises the
+  CFG_ERROR cause,
+- a write to the model window with PSTRB other than 4'hF, and any access to
+  the model window while STATUS.IDLE is clear,
+- the refusals stated for CTRL, LATENCY and RING_CTRL.
+
+A write to a counter clears it, whatever the data. Writes of LATENCY and CTRL
+wait while the L_min computation runs (STATUS.CALC_BUSY), which takes at most
+40 cycles after a write that changes T, a gate or an enable. Access columns
+below use RW, RO, W1C and idle (RW, accepted only while STATUS.IDLE is set).
+
+14.2 Map
+--------
+
+The map is divided as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Range
+     - Contents
+   * - 0x0000 to 0x00FF
+     - global registers
+   * - 0x0100 to 0x017F
+     - event ring (0x0100) and waveform ring (0x0140)
+   * - 0x0400 to 0x07FF
+     - channel c at 0x0400 + 0x40 c
+   * - 0x4000 to 0x7FFF
+     - histogram window, bin i at 0x4000 + 4 i, RO
+   * - 0x8000 to 0xFFFF
+     - model window, tree t at 0x8000 + 0x200 t
+
+In the model window, node word h (0 to 62) of tree t is at
+0x8000 + 0x200 t + 4 h and leaf pair p (0 to 31) at
+0x8000 + 0x200 t + 0x100 + 4 p. The other words of the window are unmapped.
+Node words read back with bits 31:25 as 0.
+
+14.3 Global registers
+---------------------
+
+The global registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43505344
+     - identification
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - version
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - 0 RUN. RUN = 1 is refused unless STATUS.IDLE is set, LATENCY >=
+       LATENCY_MIN and every enabled channel meets the gate rules of 14.5.
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 0 IDLE, 1 RUN, 2 CALC_BUSY, 4 EVENT_STOPPED, 5 WAVE_STOPPED,
+       6 HIST_CLEARING
+   * - 0x010
+     - LATENCY
+     - idle
+     - 1024
+     - 11:0 L. Refused when below LATENCY_MIN.
+   * - 0x014
+     - LATENCY_MIN
+     - RO
+     - note
+     - 12:0 L_min of the current settings
+   * - 0x018
+     - MODEL
+     - idle
+     - 1
+     - 6:0 T, 1 to 64
+   * - 0x01C
+     - BASE_SCORE
+     - idle
+     - 0
+     - 15:0 base score, signed
+   * - 0x020
+     - SYNC_LO
+     - RW
+     - 0
+     - 31:0 sync value bits 31:0
+   * - 0x024
+     - SYNC_HI
+     - RW
+     - 0
+     - 15:0 sync value bits 47:32
+   * - 0x028
+     - TS_LO
+     - RO
+     - 0
+     - 31:0 timestamp bits 31:0. A read captures the whole timestamp at an
+       edge within the transfer and returns its low half.
+   * - 0x02C
+     - TS_HI
+     - RO
+     - 0
+     - 15:0 timestamp bits 47:32 captured by the last TS_LO read
+   * - 0x030
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - sticky causes (14.6)
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per cause
+   * - 0x038
+     - ENGINE_BUSY
+     - counter
+     - 0
+     - edges with a tree issued. A write clears it and ENGINE_CYCLES.
+   * - 0x03C
+     - ENGINE_CYCLES
+     - counter
+     - 0
+     - edges. A write clears it and ENGINE_BUSY.
+   * - 0x040
+     - WAIT_MAX
+     - counter
+     - 0
+     - 15:0 largest engine wait
+   * - 0x044
+     - LATE_COUNT
+     - counter
+     - 0
+     - late decisions
+   * - 0x048
+     - FAB_DROP_EVENT
+     - counter
+     - 0
+     - event queue drops
+   * - 0x04C
+     - FAB_DROP_WAVE
+     - counter
+     - 0
+     - waveform sink drops
+   * - 0x050
+     - FAB_DROP_HIST
+     - counter
+     - 0
+     - histogram queue drops
+   * - 0x054
+     - HIST_CTRL
+     - RW
+     - 0
+     - 0 CLEAR (write 1 to start, reads 1 while a sweep runs)
+   * - 0x058
+     - HIST_SCORE
+     - RW
+     - 0
+     - 23:0 SCORE_OFFSET signed, 28:24 SCORE_SHIFT
+   * - 0x05C
+     - HIST_ENERGY
+     - RW
+     - 0
+     - 20:0 ENERGY_OFFSET signed, 28:24 ENERGY_SHIFT
+   * - 0x060
+     - HIST_DROPS
+     - counter
+     - 0
+     - hits dropped during a sweep
+
+LATENCY_MIN after reset is the value for the reset settings with no channel
+enabled, 2 + 17 + 28 + 3 = 50.
+
+14.4 Ring registers
+-------------------
+
+Each ring has the registers below, at 0x0100 for the event ring and 0x0140 for
+the waveform ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 14 10 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - RING_CTRL
+     - RW
+     - 0
+     - 0 ENABLE. Writing 1 restarts the ring (12.4), refused while DRAINING.
+   * - +0x04
+     - RING_STATUS
+     - RO
+     - 0
+     - 0 ENABLED, 1 STOPPED, 2 DRAINING, 5:4 last error response
+   * - +0x08
+     - RING_BASE
+     - RW, ring disabled
+     - 0
+     - 31:3 base, 8-byte aligned
+   * - +0x0C
+     - RING_SIZE
+     - RW, ring disabled
+     - 0
+     - 31:3 size in bytes, at least 64
+   * - +0x10
+     - RING_WPTR
+     - RO
+     - 0
+     - write pointer
+   * - +0x14
+     - RING_RPTR
+     - RW
+     - 0
+     - read pointer, below RING_SIZE
+   * - +0x18
+     - RING_WMARK
+     - RW
+     - 0
+     - watermark in bytes, 0 disables
+   * - +0x1C
+     - RING_DROPS
+     - counter
+     - 0
+     - entries dropped
+
+RING_BASE and RING_SIZE are refused while the ring is enabled or draining.
+RING_CTRL.ENABLE = 1 is refused while RING_SIZE is below 64.
+
+14.5 Channel registers
+----------------------
+
+Each channel has the registers below at 0x0400 + 0x40 c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - CH_CTRL
+     - idle
+     - 0x00000240
+     - 0 ENABLE, 1 POLARITY, 7:4 BASELINE_SHIFT, 11:8 DERIV_LAG (1 to 8)
+   * - +0x04
+     - CH_SAT
+     - idle
+     - 0x3FFF0000
+     - 13:0 SAT_LOW, 29:16 SAT_HIGH
+   * - +0x08
+     - CH_TRIGGER
+     - idle
+     - 0x00320064
+     - 13:0 THR, 29:16 REARM, 1 <= REARM <= THR
+   * - +0x0C
+     - CH_PILEUP
+     - idle
+     - 0x00000064
+     - 13:0 PU_THR
+   * - +0x10
+     - CH_DEAD_TIME
+     - idle
+     - 0
+     - 11:0 programmed dead time in samples
+   * - +0x14
+     - CH_DEAD_TIME_EFF
+     - RO
+     - note
+     - 11:0 DT (section 9.3)
+   * - +0x18
+     - CH_GATE0
+     - idle
+     - 0x08401008
+     - 4:0 PRE (0 to 16), 15:8 SHORT (1 to 255), 23:16 LONG (1 to 255),
+       28:24 PEAK_WINDOW (1 to 16)
+   * - +0x1C
+     - CH_GATE1
+     - idle
+     - 0x80001810
+     - 7:0 TAIL1, 15:8 TAIL2, 18:16 SUM_SHIFT, 31:24 CFD_FRACTION (1 to 255)
+   * - +0x20
+     - CH_ENERGY
+     - idle
+     - 0x00080100
+     - 15:0 GAIN, 20:16 ENERGY_SHIFT
+   * - +0x24
+     - CH_ENERGY_OFFSET
+     - idle
+     - 0
+     - 15:0 ENERGY_OFFSET, signed
+   * - +0x28
+     - CH_SCORE_THRESHOLD
+     - idle
+     - 0
+     - 23:0 score threshold, signed
+   * - +0x2C
+     - CH_SINKS
+     - RW
+     - 0x00000249
+     - 11:0 class-to-sink table (section 11)
+   * - +0x30
+     - CH_TRIGGERS
+     - counter
+     - 0
+     - triggers
+   * - +0x34
+     - CH_LOSSES
+     - counter
+     - 0
+     - dead-time losses
+   * - +0x38
+     - CH_OVERRUNS
+     - counter
+     - 0
+     - overruns
+   * - +0x3C
+     - CH_UNDERRUNS
+     - counter
+     - 0
+     - underruns
+
+The gate rules checked at a run start, for every enabled channel, are
+PRE + PEAK_WINDOW <= LONG, SHORT <= LONG, TAIL1 < LONG and TAIL2 < LONG. The
+reset value of CH_DEAD_TIME_EFF is 64 (LONG), because with T = 1 and L = 1024
+the other terms are 9 and 64.
+
+14.6 Interrupts
+---------------
+
+Each cause sets its bit of IRQ_STATUS, which stays set until a one is written
+to it. A cause that occurs at the edge of the clearing write leaves the bit
+set. irq_o is the OR of the set bits whose IRQ_ENABLE bit is set, delayed by
+at most two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Bit
+     - Cause
+     - Raised when
+   * - 0
+     - CFG_ERROR
+     - an idle-only write is refused because the block is not idle
+   * - 1
+     - OVERRUN
+     - an overrun is counted on any channel
+   * - 2
+     - UNDERRUN
+     - an underrun is counted on any channel
+   * - 3
+     - LATE
+     - a late decision is dropped
+   * - 4
+     - EVENT_WATERMARK
+     - the event ring reaches its watermark
+   * - 5
+     - EVENT_ERROR
+     - the event ring stops on an error response
+   * - 6
+     - EVENT_DROP
+     - the event ring drops an entry
+   * - 7
+     - WAVE_WATERMARK
+     - the waveform ring reaches its watermark
+   * - 8
+     - WAVE_ERROR
+     - the waveform ring stops on an error response
+   * - 9
+     - WAVE_DROP
+     - the waveform ring drops an entry
+   * - 10
+     - FAB_DROP
+     - a sink queue drops a copy
+   * - 11
+     - HIST_DROP
+     - the histogram drops a hit
+   * - 12
+     - LOSS
+     - a dead-time loss is counted on any channel
+
+15 Idle
+=======
+
+STATUS.IDLE is set when RUN is clear and nothing is in flight. That means no
+pulse between its trigger and its record in any front end, holding slot or the
+engine, no entry in a release queue, no record in a sink queue, no entry
+queued or outstanding on an enabled ring that is not stopped, and no histogram
+sweep running. Every write that changes timing or classification (the model
+window, MODEL, BASE_SCORE, LATENCY, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
+CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY, CH_ENERGY_OFFSET and
+CH_SCORE_THRESHOLD) is accepted only while IDLE is set. Ring read pointers,
+watermarks and enables, CH_SINKS, the histogram controls, the interrupt
+registers, the sync value and the counters are writable at any time.
+
+16 Contention
+=============
+
+The outcome wherever two requests can meet on one address or resource is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Meeting
+     - Outcome
+   * - APB and the engine on a model word
+     - Cannot meet. The model window is accessible only while idle, and the
+       engine reads it only while not idle.
+   * - A hit and an APB read on one histogram bin
+     - While hits arrive the read returns the bin's value at some edge of the
+       transfer (order free). While idle it returns the exact count.
+   * - Two hits on one bin on close edges
+     - Both count (forwarding).
+   * - A hit and a clear sweep
+     - The hit is dropped and counted in HIST_DROPS.
+   * - The two rings on the AXI port
+     - Alternate by burst. The order between rings is free, the order
+       within a ring is entry order.
+   * - A read-pointer write and a space check
+     - The check uses the old or the new pointer (order free). Sequence
+       numbers show every drop.
+   * - Several channels releasing at one edge
+     - Every strobe is driven at that edge.
+   * - Several pairs holding features at one edge
+     - Each channel has its own slot. The round-robin rule of 9.1 orders them.
+   * - A counter increment and a clearing write at one edge
+     - Order free. The counter reads 0 or 1 afterwards.
+   * - An interrupt cause and its clearing write at one edge
+     - The bit stays set.
+   * - A sync load and a trigger at one edge
+     - TS is defined per edge, so TS(n_t) is exact.
+   * - A configuration write and a running channel
+     - The write is refused (section 15).
