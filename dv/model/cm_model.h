@@ -1,0 +1,89 @@
+// ============================================================================
+// cm_model.h : transaction-level reference model, DPI-C entry points
+// ============================================================================
+
+#ifndef CM_MODEL_H
+#define CM_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// ============================================================================
+// Life cycle
+// ============================================================================
+
+// Reset state of the block. Edge numbers below are the specification's cycle
+// numbers k (edge 0 is the first active edge after reset).
+void cm_model_reset(void);
+
+// ============================================================================
+// Host interface
+// ============================================================================
+
+// An APB write that completed at edge `edge`. Returns the expected PSLVERR.
+// The model applies the write only when it expects it accepted. `idle` is the
+// STATUS.IDLE value the testbench read or knows for that edge (idle-only
+// writes depend on it).
+int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle);
+
+// An APB read. Returns 1 when the model knows the value exactly (it is then in
+// *data), 0 when the value depends on timing the model does not track.
+int cm_model_apb_read(int addr, uint32_t *data);
+
+// ============================================================================
+// Stimulus
+// ============================================================================
+
+// One ADC valid on channel `ch` arriving at edge `edge` with code `code`.
+// Calls must come in non-decreasing edge order.
+void cm_model_sample(int ch, int64_t edge, int code);
+
+// sync_i sampled high at edge `edge` after being low at edge - 1.
+void cm_model_sync(int64_t edge);
+
+// Every input up to and including edge `edge` has been given. The model
+// evaluates all pulses whose outcome is then fixed.
+void cm_model_advance(int64_t edge);
+
+// ============================================================================
+// Expected results
+// ============================================================================
+
+// Next expected strobe in edge order (ties by channel). Returns 0 when none
+// is known yet.
+int cm_model_next_strobe(int *ch, int *class_id, int64_t *edge);
+
+// Next expected decision record in engine order, as the ten 32-bit halves of
+// the five event-ring words (words[0] = bits 31:0 of word 0). Returns 0 when
+// none is known yet. *edge_hold is the holding edge t_h, *edge_issue the issue
+// edge t_i.
+int cm_model_next_record(uint32_t *words, int64_t *edge_hold, int64_t *edge_issue);
+
+// Expected value of a histogram bin over every record routed to it so far
+// (assuming no histogram drop).
+uint32_t cm_model_hist_bin(int bin);
+
+// Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
+// 3 underruns.
+uint32_t cm_model_counter(int ch, int which);
+
+// ============================================================================
+// Tree evaluation
+// ============================================================================
+
+// Score and class of one feature vector on the loaded model for channel
+// `ch`, with flags taken from features[7]. Returns the class.
+int cm_model_eval(const int *features, int ch, int *score);
+
+// File to which every ratio-node evaluation is appended, one line each:
+// "fi k fj c result" in decimal. NULL or "" turns logging off.
+void cm_model_ratio_log(const char *path);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
