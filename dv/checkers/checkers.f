@@ -1,0 +1,1 @@
+dv/checkers/cm_fifo_checker.sv
