@@ -1,0 +1,14 @@
+rtl/cm_adc.sv
+rtl/cm_front.sv
+rtl/cm_wbuf.sv
+rtl/cm_feat.sv
+rtl/cm_cfd_lane.sv
+rtl/cm_time.sv
+rtl/cm_arb.sv
+rtl/cm_tree.sv
+rtl/cm_rel.sv
+rtl/cm_fab.sv
+rtl/cm_dma.sv
+rtl/cm_hist.sv
+rtl/cm_regs.sv
+rtl/cm_top.sv
