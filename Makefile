@@ -1,0 +1,122 @@
+# ============================================================================
+# Makefile : lint, tests, elaboration and synthesis of Comrie-PSD
+# ============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+# ============================================================================
+# Design and lists
+# ============================================================================
+TOP          ?= cm_top
+SIM_LIST     ?= rtl/cm_sim.f
+SYN_LIST     ?= rtl/cm_syn.f
+UNIT_LIST    ?= rtl/cm_rtl.f
+CHECKER_LIST ?= dv/checkers/checkers.f
+TEST_LIST    ?= dv/tests.list
+SDC          ?= syn/cm_top.sdc
+BUILD        ?= build
+
+# ============================================================================
+# PDK
+# ============================================================================
+# FLOW_HOME is the flow-scripts folder that holds the ASAP7 platform
+PLATFORM_DIR  ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR       ?= $(PLATFORM_DIR)/lib/NLDM
+MACRO_LEFS    ?= $(wildcard $(PLATFORM_DIR)/lef/fake*.lef)
+MACRO_LIBS    ?= $(wildcard $(LIB_DIR)/fakeram*.lib $(LIB_DIR)/fakeregfile*.lib)
+STDCELL_LIBS  ?= $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_STUBS   := $(BUILD)/macros/cm_asap7_macros.sv
+
+# ============================================================================
+# Open tools
+# ============================================================================
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+VERILATOR_LINT_FLAGS ?= --lint-only -Wall --timing rtl/cm_waivers.vlt
+SLANG_FLAGS          ?= -Werror --quiet
+
+# Tests build with assertions on and start from random register values
+VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                        --build-jobs 2 rtl/cm_waivers.vlt
+VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
+COVERAGE             ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user
+endif
+DPI_CFLAGS           ?= -O2
+TEST_FAIL_PATTERNS   ?= TEST FAILED|%Error|Assertion failed
+
+# Tests in parallel: JOBS, else the number given to make -j, else 2
+JOBS         ?=
+TEST_JOBS     = $(or $(JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
+TEST_TIMEOUT ?= 600
+TESTS        ?=
+
+# Synthesis units and their cell targets (label:modules:share:target)
+SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree
+AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000
+
+include tools/tools.mk
+
+# ============================================================================
+# Targets
+# ============================================================================
+.PHONY: ci lint lint-sim lint-syn test elab synth clean
+
+ci: lint test elab
+
+lint: lint-sim lint-syn
+
+lint-sim:
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(SIM_LIST) -f $(CHECKER_LIST) --top-module $(TOP)
+	$(SLANG) $(SLANG_FLAGS) -f $(SIM_LIST) -f $(CHECKER_LIST) --top $(TOP)
+
+lint-syn: $(MACRO_STUBS)
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(SYN_LIST) $(MACRO_STUBS) --top-module $(TOP)
+	$(SLANG) $(SLANG_FLAGS) -f $(SYN_LIST) $(MACRO_STUBS) --top $(TOP)
+
+test:
+	mkdir -p $(BUILD)/test
+	$(PYTHON) $(TEST_RUNNER) --list $(TEST_LIST) --build $(BUILD)/test \
+	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --only="$(TESTS)" \
+	  --verilator="$(VERILATOR) $(VERILATOR_TEST_FLAGS)" \
+	  --verilator-run="$(VERILATOR_RUN_FLAGS)" \
+	  --cc="$(CC)" --cflags="$(DPI_CFLAGS)" --sim2="$(SIM2) $(SIM2_FLAGS)" \
+	  --fail-patterns="$(TEST_FAIL_PATTERNS)|$(SIM2_FAIL_PATTERNS)"
+
+elab: $(MACRO_STUBS)
+	$(call elab_command,$(TOP),$(MACRO_STUBS),$(SYN_LIST))
+
+synth: check-units
+	@test -n "$(MACRO_LIBS)" || { echo "synth: no macro Liberty files in $(LIB_DIR)"; exit 1; }
+	mkdir -p $(BUILD)/synth
+	$(call synth_command,$(TOP),$(SDC),$(STDCELL_LIBS) $(MACRO_LIBS),$(SYNTH_KEEP),$(BUILD)/synth,$(SYN_LIST))
+	$(call synth_report_command,$(BUILD)/synth,$(addprefix --macro ,$(basename $(notdir $(MACRO_LIBS)))) \
+	  $(addprefix --group ,$(AREA_GROUPS)))
+
+clean:
+	rm -rf $(BUILD)
+
+# ============================================================================
+# Helpers
+# ============================================================================
+UNIT_FILES = $(shell sed -e 's/#.*//' $(UNIT_LIST))
+
+.PHONY: check-units
+check-units:
+	missing="$(filter-out $(wildcard $(UNIT_FILES)),$(UNIT_FILES))"; \
+	if [ -n "$$missing" ]; then echo "missing unit sources: $$missing"; exit 1; fi
+
+$(MACRO_STUBS): syn/macro_stubs.py
+	@echo "macro stubs: $@"
+	@test -n "$(MACRO_LEFS)" || { echo "no macro LEF files in $(PLATFORM_DIR)/lef (is FLOW_HOME set?)"; exit 1; }
+	mkdir -p $(dir $@)
+	@$(PYTHON) syn/macro_stubs.py $@ $(MACRO_LEFS)
