@@ -114,7 +114,7 @@ def verilator_steps(test, folder, options):
         "-CFLAGS", options.cflags, "-f", str(sources)] + objects)
     steps.append([str(folder / "obj" / "Vtest"), f"+verilator+seed+{seed}",
                   f"+verilator+coverage+file+{folder / 'coverage.dat'}"] +
-                 shlex.split(options.verilator_run) + test["plusargs"])
+                 shlex.split(options.verilator_run) + test["plusargs"] + [f"+outdir={folder}"])
     return steps
 
 
@@ -122,7 +122,7 @@ def sim2_steps(test, folder, options):
     seed = seed_of(test["plusargs"])
     return [shlex.split(options.sim2) + [
         "--cache", str(folder / "cache"), "-f", test["filelist"], "--top", test["top"],
-        "--seed", seed] + test["plusargs"]]
+        "--seed", seed] + test["plusargs"] + [f"+outdir={folder}"]]
 
 
 def run_test(test, options):
