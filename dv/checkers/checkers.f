@@ -1,1 +1,2 @@
 dv/checkers/cm_fifo_checker.sv
+dv/checkers/cm_hist_checker.sv
