@@ -1,2 +1,3 @@
 dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_hist_checker.sv
+dv/checkers/cm_fab_checker.sv

@@ -1,0 +1,156 @@
+// ============================================================================
+// cm_fab.sv : record fabric, sink decode and per-sink queues
+// ============================================================================
+
+module cm_fab
+  import cm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Decision records from the engine
+    input decision_t        tree_fab_decision_i,
+    input channel_cfg_vec_t regs_fab_channel_i,
+
+    // Event sink
+    output decision_t fab_dma_event_o,
+    input  logic      dma_fab_event_ready_i,
+
+    // Waveform sink
+    output wave_word_t                 fab_dma_wave_o,
+    input  logic                       dma_fab_wave_ready_i,
+    output wbuf_read_t [NUM_PAIRS-1:0] fab_wbuf_read_o,
+    input  wbuf_data_t [NUM_PAIRS-1:0] wbuf_fab_data_i,
+
+    // Histogram sink
+    output hist_hit_t fab_hist_hit_o,
+    input  logic      hist_fab_ready_i,
+
+    // Counting and status
+    output logic fab_regs_drop_event_o,
+    output logic fab_regs_drop_wave_o,
+    output logic fab_regs_drop_hist_o,
+    output logic fab_regs_busy_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned RECORD_W = $bits(decision_t) - 1;
+  localparam int unsigned HIT_W = $bits(hist_hit_t) - 1;
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned HIST_DEPTH = 4;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+  localparam int unsigned HIST_COUNT_W = $clog2(HIST_DEPTH + 1);
+
+  // ==========================================================================
+  // Decode at the source
+  // ==========================================================================
+  logic [SINK_TABLE_W-1:0] sink_table;
+  logic [   NUM_SINKS-1:0] route;
+
+  assign sink_table = regs_fab_channel_i[tree_fab_decision_i.pulse.channel].sink_table;
+
+  always_comb begin
+    for (int sink = 0; sink < NUM_SINKS; sink++) begin
+      route[sink] = tree_fab_decision_i.valid
+          && sink_table[NUM_SINKS*int'(tree_fab_decision_i.class_id)+sink];
+    end
+  end
+
+  // ==========================================================================
+  // Event queue
+  // ==========================================================================
+  // Flops, because the formatter reads the 8 x 293-bit head directly
+  // and a 1R1W macro would add a read stage
+  logic                     event_in_ready;
+  logic                     event_out_valid;
+  logic [     RECORD_W-1:0] event_out_record;
+  logic [EVENT_COUNT_W-1:0] event_count;
+
+  cm_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (route[SINK_EVENT]),
+      .in_ready_o (event_in_ready),
+      .in_data_i  (tree_fab_decision_i[RECORD_W-1:0]),
+      .out_valid_o(event_out_valid),
+      .out_ready_i(dma_fab_event_ready_i),
+      .out_data_o (event_out_record),
+      .count_o    (event_count)
+  );
+
+  assign fab_dma_event_o = {event_out_valid, event_out_record};
+
+  // ==========================================================================
+  // Histogram queue
+  // ==========================================================================
+  hist_hit_t                    hit_in;
+  logic                         hist_in_ready;
+  logic                         hist_out_valid;
+  logic      [       HIT_W-1:0] hist_out_hit;
+  logic      [HIST_COUNT_W-1:0] hist_count;
+
+  assign hit_in.valid  = route[SINK_HISTOGRAM];
+  assign hit_in.score  = tree_fab_decision_i.score;
+  assign hit_in.energy = tree_fab_decision_i.pulse.features[FEAT_ENERGY];
+
+  cm_fifo #(
+      .WIDTH(HIT_W),
+      .DEPTH(HIST_DEPTH)
+  ) u_hist_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hit_in.valid),
+      .in_ready_o (hist_in_ready),
+      .in_data_i  (hit_in[HIT_W-1:0]),
+      .out_valid_o(hist_out_valid),
+      .out_ready_i(hist_fab_ready_i),
+      .out_data_o (hist_out_hit),
+      .count_o    (hist_count)
+  );
+
+  assign fab_hist_hit_o  = {hist_out_valid, hist_out_hit};
+
+  // ==========================================================================
+  // Waveform sink
+  // ==========================================================================
+  // Waveform capture is not in this release, so every copy routed here is
+  // counted and the capture and DMA ports stay quiet.
+  assign fab_dma_wave_o  = '0;
+  assign fab_wbuf_read_o = '0;
+
+  logic unused_wave;
+  assign unused_wave = ^{dma_fab_wave_ready_i, wbuf_fab_data_i};
+
+  // ==========================================================================
+  // Drop pulses and status
+  // ==========================================================================
+  logic drop_event_q;
+  logic drop_wave_q;
+  logic drop_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_event_q <= 1'b0;
+      drop_wave_q  <= 1'b0;
+      drop_hist_q  <= 1'b0;
+    end else begin
+      drop_event_q <= route[SINK_EVENT] && !event_in_ready;
+      drop_wave_q  <= route[SINK_WAVEFORM];
+      drop_hist_q  <= route[SINK_HISTOGRAM] && !hist_in_ready;
+    end
+  end
+
+  assign fab_regs_drop_event_o = drop_event_q;
+  assign fab_regs_drop_wave_o = drop_wave_q;
+  assign fab_regs_drop_hist_o = drop_hist_q;
+
+  // The arriving record counts as busy so that idle never flickers between
+  // the engine output and the queue write.
+  assign fab_regs_busy_o = tree_fab_decision_i.valid || (event_count != '0) || (hist_count != '0);
+
+endmodule
