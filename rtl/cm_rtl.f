@@ -12,3 +12,6 @@ rtl/cm_dma.sv
 rtl/cm_hist.sv
 rtl/cm_regs.sv
 rtl/cm_top.sv
+rtl/cm_dma_ring.sv
+rtl/cm_dma_axi.sv
+rtl/cm_dma_format.sv

@@ -1,3 +1,5 @@
 dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_hist_checker.sv
 dv/checkers/cm_fab_checker.sv
+dv/checkers/cm_dma_checker.sv
+dv/checkers/cm_dma_ring_checker.sv

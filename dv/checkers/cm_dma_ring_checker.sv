@@ -1,0 +1,132 @@
+// ============================================================================
+// cm_dma_ring_checker.sv : ring writer queue and accounting assertions
+// ============================================================================
+
+// Checkers look at a few fields of the structs they are given
+/* verilator lint_off UNUSEDSIGNAL */
+module cm_dma_ring_checker
+  import cm_pkg::*;
+#(
+    parameter int unsigned OWED_W     = 8,
+    parameter int unsigned INFLIGHT_W = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input wave_word_t                    src_ring_word_i,
+    input logic                          ring_src_ready_o,
+    input logic                          ring_axi_aw_valid_o,
+    input logic                          axi_ring_aw_take_i,
+    input logic                          ring_axi_w_valid_o,
+    input logic                          axi_ring_w_take_i,
+    input logic                          axi_ring_b_valid_i,
+    input logic                          pending_out_valid,
+    input logic                          stopped_q,
+    input logic                          entry_accept,
+    input logic                          word_write,
+    input logic                          data_in_ready,
+    input logic                          burst_in_valid,
+    input logic                          burst_in_ready,
+    input logic       [      OWED_W-1:0] owed_q,
+    input logic       [  INFLIGHT_W-1:0] inflight_q,
+    input logic       [WAVE_WORDS_W-1:0] split_words_q
+);
+
+  // ==========================================================================
+  // Source stream
+  // ==========================================================================
+  assert_src_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    src_ring_word_i.valid && !ring_src_ready_o |=> src_ring_word_i.valid
+      && $stable(
+      src_ring_word_i
+  ));
+
+  // Entry length on the first word matches the words that follow
+  int unsigned word_count_q;
+  int unsigned entry_words_q;
+  logic        src_take;
+
+  assign src_take = src_ring_word_i.valid && ring_src_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_count_q  <= 0;
+      entry_words_q <= 0;
+    end else if (src_take) begin
+      word_count_q <= src_ring_word_i.last ? 0 : word_count_q + 1;
+      if (src_ring_word_i.first) begin
+        entry_words_q <= int'(src_ring_word_i.words);
+      end
+    end
+  end
+
+  assert_first_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    src_ring_word_i.valid |-> src_ring_word_i.first == (word_count_q == 0));
+
+  assert_entry_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    src_ring_word_i.valid && src_ring_word_i.last
+      |-> word_count_q + 1 == (src_ring_word_i.first ? int'(src_ring_word_i.words) : entry_words_q));
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+  assert_write_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_write |-> data_in_ready);
+
+  assert_burst_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_in_valid |-> burst_in_ready);
+
+  assert_take_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_aw_take_i |-> ring_axi_aw_valid_o);
+
+  assert_w_data_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_w_take_i |-> ring_axi_w_valid_o);
+
+  assert_w_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_w_take_i |-> owed_q != '0);
+
+  assert_b_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_b_valid_i |-> pending_out_valid);
+
+  // ==========================================================================
+  // Stop and accounting
+  // ==========================================================================
+  assert_no_request_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> !ring_axi_aw_valid_o);
+
+  assert_no_accept_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> !entry_accept);
+
+  assert_inflight_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !inflight_q[INFLIGHT_W-1]);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind cm_dma_ring cm_dma_ring_checker #(
+    .OWED_W    (OWED_W),
+    .INFLIGHT_W(INFLIGHT_W)
+) u_cm_dma_ring_checker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .src_ring_word_i    (src_ring_word_i),
+    .ring_src_ready_o   (ring_src_ready_o),
+    .ring_axi_aw_valid_o(ring_axi_aw_valid_o),
+    .axi_ring_aw_take_i (axi_ring_aw_take_i),
+    .ring_axi_w_valid_o (ring_axi_w_valid_o),
+    .axi_ring_w_take_i  (axi_ring_w_take_i),
+    .axi_ring_b_valid_i (axi_ring_b_valid_i),
+    .pending_out_valid  (pending_out_valid),
+    .stopped_q          (stopped_q),
+    .entry_accept       (entry_accept),
+    .word_write         (word_write),
+    .data_in_ready      (data_in_ready),
+    .burst_in_valid     (burst_in_valid),
+    .burst_in_ready     (burst_in_ready),
+    .owed_q             (owed_q),
+    .inflight_q         (inflight_q),
+    .split_words_q      (split_words_q)
+);

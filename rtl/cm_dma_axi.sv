@@ -1,0 +1,262 @@
+// ============================================================================
+// cm_dma_axi.sv : AXI4 write port shared by the two rings
+// ============================================================================
+
+module cm_dma_axi
+  import cm_pkg::*;
+#(
+    parameter int unsigned NUM_RINGS   = 2,
+    parameter int unsigned ORDER_DEPTH = 16,
+    parameter int unsigned BEAT_W      = $clog2(AXI_MAX_BEATS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Burst requests
+    input  logic [NUM_RINGS-1:0]                 ring_axi_aw_valid_i,
+    input  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_axi_aw_addr_i,
+    input  logic [NUM_RINGS-1:0][    BEAT_W-1:0] ring_axi_aw_len_i,
+    output logic [NUM_RINGS-1:0]                 axi_ring_aw_take_o,
+
+    // Write data
+    input  logic [NUM_RINGS-1:0]                 ring_axi_w_valid_i,
+    input  logic [NUM_RINGS-1:0][AXI_DATA_W-1:0] ring_axi_w_data_i,
+    output logic [NUM_RINGS-1:0]                 axi_ring_w_take_o,
+
+    // Write responses
+    output logic [NUM_RINGS-1:0] axi_ring_b_valid_o,
+    output logic [          1:0] axi_ring_b_resp_o,
+
+    // AXI4 write master
+    output logic [  AXI_ID_W-1:0] axi_awid_o,
+    output logic [AXI_ADDR_W-1:0] axi_awaddr_o,
+    output logic [ AXI_LEN_W-1:0] axi_awlen_o,
+    output logic [           2:0] axi_awsize_o,
+    output logic [           1:0] axi_awburst_o,
+    output logic                  axi_awlock_o,
+    output logic [           3:0] axi_awcache_o,
+    output logic [           2:0] axi_awprot_o,
+    output logic                  axi_awvalid_o,
+    input  logic                  axi_awready_i,
+    output logic [AXI_DATA_W-1:0] axi_wdata_o,
+    output logic [AXI_STRB_W-1:0] axi_wstrb_o,
+    output logic                  axi_wlast_o,
+    output logic                  axi_wvalid_o,
+    input  logic                  axi_wready_i,
+    input  logic [  AXI_ID_W-1:0] axi_bid_i,
+    input  logic [           1:0] axi_bresp_i,
+    input  logic                  axi_bvalid_i,
+    output logic                  axi_bready_o
+);
+
+  localparam int unsigned RING_W = $clog2(NUM_RINGS);
+
+  // ==========================================================================
+  // Fixed attributes
+  // ==========================================================================
+  localparam logic [2:0] AW_SIZE = 3'd3;
+  localparam logic [1:0] AW_BURST = 2'b01;
+  localparam logic [3:0] AW_CACHE = 4'b0011;
+
+  assign axi_awsize_o  = AW_SIZE;
+  assign axi_awburst_o = AW_BURST;
+  assign axi_awlock_o  = 1'b0;
+  assign axi_awcache_o = AW_CACHE;
+  assign axi_awprot_o  = 3'b000;
+  assign axi_wstrb_o   = '1;
+
+  if (NUM_RINGS != 2) begin : gen_rings_error
+    $error("cm_dma_axi: the round robin is written for two rings");
+  end
+
+  // ==========================================================================
+  // AW round robin
+  // ==========================================================================
+  // The AW register is refilled in the cycle of its handshake. The ring
+  // served last is updated only at the handshake, so a turn is spent when
+  // the AXI port accepts the burst.
+  logic                  aw_valid_q;
+  logic [    RING_W-1:0] aw_ring_q;
+  logic [AXI_ADDR_W-1:0] aw_addr_q;
+  logic [    BEAT_W-1:0] aw_len_q;
+  logic [    RING_W-1:0] last_served_q;
+  logic [    RING_W-1:0] last_served;
+  logic [    RING_W-1:0] preferred;
+  logic [    RING_W-1:0] grant;
+  logic                  aw_handshake;
+  logic                  aw_load;
+
+  assign aw_handshake = aw_valid_q && axi_awready_i;
+  assign aw_load      = !aw_valid_q || axi_awready_i;
+  assign last_served  = aw_handshake ? aw_ring_q : last_served_q;
+  assign preferred    = ~last_served;
+  assign grant        = ring_axi_aw_valid_i[preferred] ? preferred : ~preferred;
+
+  always_comb begin
+    axi_ring_aw_take_o = '0;
+    if (aw_load && ring_axi_aw_valid_i[grant]) begin
+      axi_ring_aw_take_o[grant] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q    <= 1'b0;
+      aw_ring_q     <= '0;
+      aw_addr_q     <= '0;
+      aw_len_q      <= '0;
+      last_served_q <= RING_W'(NUM_RINGS - 1);
+    end else begin
+      if (aw_load) begin
+        aw_valid_q <= |ring_axi_aw_valid_i;
+      end
+      if (aw_load && |ring_axi_aw_valid_i) begin
+        aw_ring_q <= grant;
+        aw_addr_q <= ring_axi_aw_addr_i[grant];
+        aw_len_q  <= ring_axi_aw_len_i[grant];
+      end
+      if (aw_handshake) begin
+        last_served_q <= aw_ring_q;
+      end
+    end
+  end
+
+  assign axi_awvalid_o = aw_valid_q;
+  assign axi_awid_o    = AXI_ID_W'(aw_ring_q);
+  assign axi_awaddr_o  = aw_addr_q;
+  assign axi_awlen_o   = AXI_LEN_W'(aw_len_q);
+
+  // ==========================================================================
+  // W order
+  // ==========================================================================
+  // Every accepted AW enters the order queue at its handshake, so no W beat
+  // can precede its AW. The queue holds every burst the rings can have
+  // outstanding, so it is never full at a handshake.
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic [BEAT_W-1:0] len;
+  } order_t;
+
+  localparam int unsigned ORDER_W = $bits(order_t);
+
+  order_t                             order_in;
+  logic                               order_in_ready;
+  logic                               order_out_valid;
+  logic   [              ORDER_W-1:0] order_out_bits;
+  order_t                             order_out;
+  logic                               order_pop;
+  logic   [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+
+  assign order_in.ring = aw_ring_q;
+  assign order_in.len  = aw_len_q;
+
+  cm_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_handshake),
+      .in_ready_o (order_in_ready),
+      .in_data_i  (order_in),
+      .out_valid_o(order_out_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_out_bits),
+      .count_o    (order_count)
+  );
+
+  assign order_out = order_out_bits;
+
+  // ==========================================================================
+  // W data
+  // ==========================================================================
+  logic                  w_valid_q;
+  logic [AXI_DATA_W-1:0] w_data_q;
+  logic                  w_last_q;
+  logic [    BEAT_W-1:0] w_beat_q;
+  logic                  w_space;
+  logic                  w_load;
+  logic                  w_last;
+
+  assign w_space   = !w_valid_q || axi_wready_i;
+  assign w_load    = w_space && order_out_valid && ring_axi_w_valid_i[order_out.ring];
+  assign w_last    = w_beat_q == order_out.len;
+  assign order_pop = w_load && w_last;
+
+  always_comb begin
+    axi_ring_w_take_o = '0;
+    if (w_load) begin
+      axi_ring_w_take_o[order_out.ring] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
+      w_beat_q  <= '0;
+    end else begin
+      if (w_space) begin
+        w_valid_q <= w_load;
+      end
+      if (w_load) begin
+        w_last_q <= w_last;
+        w_beat_q <= w_last ? '0 : w_beat_q + BEAT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_data_q <= ring_axi_w_data_i[order_out.ring];
+    end
+  end
+
+  assign axi_wvalid_o = w_valid_q;
+  assign axi_wdata_o  = w_data_q;
+  assign axi_wlast_o  = w_last_q;
+
+  // ==========================================================================
+  // B
+  // ==========================================================================
+  // Responses are registered before they reach the rings, and bready is a
+  // flop so that it is low through reset.
+  logic              b_ready_q;
+  logic              b_valid_q;
+  logic [RING_W-1:0] b_ring_q;
+  logic [       1:0] b_resp_q;
+  logic              b_known;
+
+  assign b_known = axi_bid_i < AXI_ID_W'(NUM_RINGS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_ring_q  <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      b_ready_q <= 1'b1;
+      b_valid_q <= axi_bvalid_i && b_ready_q && b_known;
+      if (axi_bvalid_i && b_ready_q) begin
+        b_ring_q <= axi_bid_i[RING_W-1:0];
+        b_resp_q <= axi_bresp_i;
+      end
+    end
+  end
+
+  assign axi_bready_o = b_ready_q;
+
+  always_comb begin
+    axi_ring_b_valid_o = '0;
+    if (b_valid_q) begin
+      axi_ring_b_valid_o[b_ring_q] = 1'b1;
+    end
+  end
+
+  assign axi_ring_b_resp_o = b_resp_q;
+
+  logic unused_order;
+  assign unused_order = ^{order_in_ready, order_count, axi_bid_i};
+
+endmodule
