@@ -694,8 +694,9 @@ the used space is at least RING_WMARK.
 -----------
 
 Each entry is written by INCR bursts of at most 16 beats, each starting at the
-entry's start or where the previous burst of the entry ended, and split so that
-no burst crosses a 4 KB boundary or the ring end. The event ring uses AWID 0.
+entry's start or where the previous burst of the entry ended. A burst ends at
+the entry's end, after 16 beats, at a 4 KB boundary or at the ring end,
+whichever comes first, so no burst crosses a 4 KB boundary or the ring end. The event ring uses AWID 0.
 The two rings share the AW and W channels, alternating by burst when both have
 one ready, and a ring's turn is spent only when its AW is accepted. W beats
 follow the AW order and never precede their burst's AW handshake. Several
@@ -711,11 +712,17 @@ and then discards its queued and new entries. Every entry that is not
 committed (the failing one, later ones in flight, queued and new ones) is
 counted once in RING_DROPS. RING_STATUS shows STOPPED, and DRAINING until the
 last outstanding response has returned. The error cause is raised. A stopped
-ring does not hold STATUS.IDLE low, and the other ring keeps running.
+ring holds STATUS.IDLE low only while it is DRAINING, and its discarded
+entries never do, so IDLE is reached once the interconnect has answered every
+accepted burst. The other ring keeps running.
 
 Writing RING_CTRL.ENABLE = 1 to a stopped or disabled ring restarts it with
-RING_WPTR set to RING_RPTR. The write is refused while the ring is DRAINING.
-A disabled ring drops and counts every entry routed to it.
+RING_WPTR set to RING_RPTR. The write is refused while the ring is DRAINING,
+and it has no effect on a ring that is enabled and running. Writing
+RING_CTRL.ENABLE = 0 disables the ring. Its accepted bursts finish (DRAINING
+meanwhile) and commit, and every later entry is dropped and counted. A
+disabled ring drops and counts every entry routed to it. Drop counts and the
+watermark cause can lag the event that causes them by a few cycles.
 
 13 Histogram
 ============
@@ -1153,8 +1160,8 @@ at most two cycles.
 STATUS.IDLE is set when RUN is clear and nothing is in flight. That means no
 pulse between its trigger and its record in any front end, holding slot or the
 engine, no entry in a release queue, no record in a sink queue, no entry
-queued or outstanding on an enabled ring that is not stopped, and no histogram
-sweep running. Every write that changes timing or classification (the model
+queued or outstanding on an enabled ring that is not stopped, no ring
+DRAINING, and no histogram sweep running. Every write that changes timing or classification (the model
 window, MODEL, BASE_SCORE, LATENCY, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
 CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY, CH_ENERGY_OFFSET and
 CH_SCORE_THRESHOLD) is accepted only while IDLE is set. Ring read pointers,

@@ -7,102 +7,102 @@ package cm_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int unsigned NUM_CHANNELS   = 16;
-  localparam int unsigned NUM_PAIRS      = NUM_CHANNELS / 2;
-  localparam int unsigned CHANNEL_W      = 4;
-  localparam int unsigned PAIR_W         = 3;
+  localparam int unsigned NUM_CHANNELS = 16;
+  localparam int unsigned NUM_PAIRS = NUM_CHANNELS / 2;
+  localparam int unsigned CHANNEL_W = 4;
+  localparam int unsigned PAIR_W = 3;
 
-  localparam int unsigned SAMPLE_W       = 14;
-  localparam int unsigned SIGNED_W       = SAMPLE_W + 1;
+  localparam int unsigned SAMPLE_W = 14;
+  localparam int unsigned SIGNED_W = SAMPLE_W + 1;
   localparam int unsigned SAMPLE_INDEX_W = 10;
-  localparam int unsigned BASELINE_FRAC  = 8;
-  localparam int unsigned BASELINE_W     = SAMPLE_W + BASELINE_FRAC;
-  localparam int unsigned HISTORY_DEPTH  = 16;
-  localparam int unsigned LAG_MAX        = 8;
+  localparam int unsigned BASELINE_FRAC = 8;
+  localparam int unsigned BASELINE_W = SAMPLE_W + BASELINE_FRAC;
+  localparam int unsigned HISTORY_DEPTH = 16;
+  localparam int unsigned LAG_MAX = 8;
 
-  localparam int unsigned PRE_MAX        = 16;
-  localparam int unsigned PEAK_WIN_MAX   = 16;
-  localparam int unsigned GATE_W         = 8;
-  localparam int unsigned SUM_W          = 23;
-  localparam int unsigned DEAD_TIME_W    = 12;
+  localparam int unsigned PRE_MAX = 16;
+  localparam int unsigned PEAK_WIN_MAX = 16;
+  localparam int unsigned GATE_W = 8;
+  localparam int unsigned SUM_W = 23;
+  localparam int unsigned DEAD_TIME_W = 12;
 
-  localparam int unsigned FEATURE_W      = 21;
-  localparam int unsigned NUM_FEATURES   = 8;
-  localparam int unsigned FEATURE_IDX_W  = 3;
+  localparam int unsigned FEATURE_W = 21;
+  localparam int unsigned NUM_FEATURES = 8;
+  localparam int unsigned FEATURE_IDX_W = 3;
 
-  localparam int unsigned STAMP_W        = 13;
-  localparam int unsigned LATENCY_W      = 12;
-  localparam int unsigned TS_W           = 48;
-  localparam int unsigned FRAC_W         = 4;
-  localparam int unsigned TIME_W         = TS_W + FRAC_W;
-  localparam int unsigned SEQ_W          = 16;
+  localparam int unsigned STAMP_W = 13;
+  localparam int unsigned LATENCY_W = 12;
+  localparam int unsigned TS_W = 48;
+  localparam int unsigned FRAC_W = 4;
+  localparam int unsigned TIME_W = TS_W + FRAC_W;
+  localparam int unsigned SEQ_W = 16;
 
-  localparam int unsigned TREE_DEPTH     = 6;
-  localparam int unsigned MAX_TREES      = 64;
-  localparam int unsigned TREE_W         = 6;
-  localparam int unsigned TREE_COUNT_W   = 7;
-  localparam int unsigned NODE_W         = 25;
-  localparam int unsigned THRESHOLD_W    = 21;
-  localparam int unsigned RATIO_K_W      = 4;
-  localparam int unsigned RATIO_C_W      = 12;
-  localparam int unsigned LEAF_W         = 16;
-  localparam int unsigned LEAF_PAIR_W    = 2 * LEAF_W;
-  localparam int unsigned BASE_SCORE_W   = 16;
-  localparam int unsigned SCORE_W        = 24;
+  localparam int unsigned TREE_DEPTH = 6;
+  localparam int unsigned MAX_TREES = 64;
+  localparam int unsigned TREE_W = 6;
+  localparam int unsigned TREE_COUNT_W = 7;
+  localparam int unsigned NODE_W = 25;
+  localparam int unsigned THRESHOLD_W = 21;
+  localparam int unsigned RATIO_K_W = 4;
+  localparam int unsigned RATIO_C_W = 12;
+  localparam int unsigned LEAF_W = 16;
+  localparam int unsigned LEAF_PAIR_W = 2 * LEAF_W;
+  localparam int unsigned BASE_SCORE_W = 16;
+  localparam int unsigned SCORE_W = 24;
 
   localparam int unsigned REL_QUEUE_DEPTH = 8;
 
-  localparam int unsigned HIST_BINS_W    = 6;
-  localparam int unsigned HIST_BIN_W     = 24;
+  localparam int unsigned HIST_BINS_W = 6;
+  localparam int unsigned HIST_BIN_W = 24;
 
-  localparam int unsigned APB_ADDR_W     = 16;
-  localparam int unsigned APB_DATA_W     = 32;
-  localparam int unsigned AXI_ADDR_W     = 32;
-  localparam int unsigned AXI_DATA_W     = 64;
-  localparam int unsigned AXI_STRB_W     = AXI_DATA_W / 8;
-  localparam int unsigned AXI_ID_W       = 4;
-  localparam int unsigned AXI_LEN_W      = 8;
-  localparam int unsigned AXI_MAX_BEATS  = 16;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_MAX_BEATS = 16;
 
-  localparam int unsigned EVENT_WORDS    = 5;
-  localparam int unsigned EVENT_BYTES    = EVENT_WORDS * AXI_DATA_W / 8;
+  localparam int unsigned EVENT_WORDS = 5;
+  localparam int unsigned EVENT_BYTES = EVENT_WORDS * AXI_DATA_W / 8;
 
-  localparam int unsigned COUNTER_W      = 32;
+  localparam int unsigned COUNTER_W = 32;
 
   // ==========================================================================
   // Fixed latencies, in clk_i cycles
   // ==========================================================================
   // Feature stream delay behind the live stream, in samples
-  localparam int unsigned READ_DELAY        = 40;
+  localparam int unsigned READ_DELAY = 40;
   localparam int unsigned READ_DELAY_CYCLES = 2 * READ_DELAY;
 
   // Feature record: presented to cm_arb FEAT_LATENCY cycles after the
   // readback of the last long-gate sample, held in the slot one cycle later
-  localparam int unsigned FEAT_LATENCY      = 23;
+  localparam int unsigned FEAT_LATENCY = 23;
 
   // Holding time F(ch) = 2 * (long - pre) + FEATURE_BASE, from the slot cycle
-  localparam int unsigned FEATURE_BASE      = READ_DELAY_CYCLES - 2 + FEAT_LATENCY + 1;
+  localparam int unsigned FEATURE_BASE = READ_DELAY_CYCLES - 2 + FEAT_LATENCY + 1;
 
   // Largest port age of a sample (port cycle to slot cycle)
-  localparam int unsigned AGE_MAX           = 2;
+  localparam int unsigned AGE_MAX = 2;
 
   // A held pulse can issue its first tree ARB_ELIGIBLE cycles after holding
-  localparam int unsigned ARB_ELIGIBLE      = 2;
+  localparam int unsigned ARB_ELIGIBLE = 2;
 
   // Last tree issued to decision record presented
-  localparam int unsigned ENGINE_DEPTH      = 28;
+  localparam int unsigned ENGINE_DEPTH = 28;
 
   // Decision presented to the earliest release
-  localparam int unsigned RELEASE_SETUP     = 3;
+  localparam int unsigned RELEASE_SETUP = 3;
 
   // Timestamp reads the sync value this many cycles after sync_i is sampled
-  localparam int unsigned SYNC_DELAY        = 4;
+  localparam int unsigned SYNC_DELAY = 4;
 
   // CFD lane: request to result
-  localparam int unsigned CFD_LATENCY       = 4;
+  localparam int unsigned CFD_LATENCY = 4;
 
   // Timestamp history depth: entry i holds TS(k - i) in the cycle ending at edge k
-  localparam int unsigned TS_HIST_DEPTH     = 4;
+  localparam int unsigned TS_HIST_DEPTH = 4;
 
   // Default latency
   localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(1024);
@@ -118,28 +118,28 @@ package cm_pkg;
   } class_e;
 
   localparam int unsigned NUM_CLASSES = 4;
-  localparam int unsigned NUM_SINKS   = 3;
-  localparam int unsigned SINK_EVENT     = 0;
-  localparam int unsigned SINK_WAVEFORM  = 1;
+  localparam int unsigned NUM_SINKS = 3;
+  localparam int unsigned SINK_EVENT = 0;
+  localparam int unsigned SINK_WAVEFORM = 1;
   localparam int unsigned SINK_HISTOGRAM = 2;
-  localparam int unsigned SINK_TABLE_W   = NUM_CLASSES * NUM_SINKS;
+  localparam int unsigned SINK_TABLE_W = NUM_CLASSES * NUM_SINKS;
 
   // Flags feature bits
   localparam int unsigned FLAG_SATURATED = 0;
-  localparam int unsigned FLAG_PILEUP    = 1;
-  localparam int unsigned FLAG_NEG_TAIL  = 2;
+  localparam int unsigned FLAG_PILEUP = 1;
+  localparam int unsigned FLAG_NEG_TAIL = 2;
   localparam int unsigned FLAG_CFD_EARLY = 3;
-  localparam int unsigned FLAG_UNDERRUN  = 4;
+  localparam int unsigned FLAG_UNDERRUN = 4;
 
   // Feature indices
-  localparam int unsigned FEAT_SHORT  = 0;
-  localparam int unsigned FEAT_LONG   = 1;
-  localparam int unsigned FEAT_TAIL1  = 2;
-  localparam int unsigned FEAT_TAIL2  = 3;
-  localparam int unsigned FEAT_PEAK   = 4;
-  localparam int unsigned FEAT_RISE   = 5;
+  localparam int unsigned FEAT_SHORT = 0;
+  localparam int unsigned FEAT_LONG = 1;
+  localparam int unsigned FEAT_TAIL1 = 2;
+  localparam int unsigned FEAT_TAIL2 = 3;
+  localparam int unsigned FEAT_PEAK = 4;
+  localparam int unsigned FEAT_RISE = 5;
   localparam int unsigned FEAT_ENERGY = 6;
-  localparam int unsigned FEAT_FLAGS  = 7;
+  localparam int unsigned FEAT_FLAGS = 7;
 
   typedef logic signed [FEATURE_W-1:0] feature_t;
   typedef feature_t [NUM_FEATURES-1:0] feature_vec_t;
@@ -148,29 +148,29 @@ package cm_pkg;
   // Configuration from cm_regs
   // ==========================================================================
   typedef struct packed {
-    logic                     enable;
-    logic                     polarity;
-    logic [3:0]               baseline_shift;
-    logic [3:0]               deriv_lag;
-    logic [SAMPLE_W-1:0]      sat_low;
-    logic [SAMPLE_W-1:0]      sat_high;
-    logic [SAMPLE_W-1:0]      trig_threshold;
-    logic [SAMPLE_W-1:0]      rearm_threshold;
-    logic [SAMPLE_W-1:0]      pileup_threshold;
-    logic [DEAD_TIME_W-1:0]   dead_time;
-    logic [4:0]               pre_trigger;
-    logic [GATE_W-1:0]        short_len;
-    logic [GATE_W-1:0]        long_len;
-    logic [GATE_W-1:0]        tail1_start;
-    logic [GATE_W-1:0]        tail2_start;
-    logic [4:0]               peak_window;
-    logic [2:0]               sum_shift;
-    logic [7:0]               cfd_fraction;
-    logic [15:0]              energy_gain;
-    logic [4:0]               energy_shift;
-    logic signed [15:0]       energy_offset;
+    logic                      enable;
+    logic                      polarity;
+    logic [3:0]                baseline_shift;
+    logic [3:0]                deriv_lag;
+    logic [SAMPLE_W-1:0]       sat_low;
+    logic [SAMPLE_W-1:0]       sat_high;
+    logic [SAMPLE_W-1:0]       trig_threshold;
+    logic [SAMPLE_W-1:0]       rearm_threshold;
+    logic [SAMPLE_W-1:0]       pileup_threshold;
+    logic [DEAD_TIME_W-1:0]    dead_time;
+    logic [4:0]                pre_trigger;
+    logic [GATE_W-1:0]         short_len;
+    logic [GATE_W-1:0]         long_len;
+    logic [GATE_W-1:0]         tail1_start;
+    logic [GATE_W-1:0]         tail2_start;
+    logic [4:0]                peak_window;
+    logic [2:0]                sum_shift;
+    logic [7:0]                cfd_fraction;
+    logic [15:0]               energy_gain;
+    logic [4:0]                energy_shift;
+    logic signed [15:0]        energy_offset;
     logic signed [SCORE_W-1:0] score_threshold;
-    logic [SINK_TABLE_W-1:0]  sink_table;
+    logic [SINK_TABLE_W-1:0]   sink_table;
   } channel_cfg_t;
 
   typedef channel_cfg_t [NUM_CHANNELS-1:0] channel_cfg_vec_t;
@@ -178,33 +178,33 @@ package cm_pkg;
   typedef logic [TS_HIST_DEPTH-1:0][TS_W-1:0] ts_hist_t;
 
   typedef struct packed {
-    logic                          run;
-    logic [TREE_COUNT_W-1:0]       tree_count;
+    logic                           run;
+    logic [TREE_COUNT_W-1:0]        tree_count;
     logic signed [BASE_SCORE_W-1:0] base_score;
-    logic [LATENCY_W-1:0]          latency;
-    logic [TS_W-1:0]               sync_value;
+    logic [LATENCY_W-1:0]           latency;
+    logic [TS_W-1:0]                sync_value;
   } global_cfg_t;
 
   typedef struct packed {
-    logic                     enable;
-    logic [AXI_ADDR_W-1:0]    base;
-    logic [AXI_ADDR_W-1:0]    size;
-    logic [AXI_ADDR_W-1:0]    read_ptr;
-    logic [AXI_ADDR_W-1:0]    watermark;
+    logic                  enable;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [AXI_ADDR_W-1:0] size;
+    logic [AXI_ADDR_W-1:0] read_ptr;
+    logic [AXI_ADDR_W-1:0] watermark;
   } ring_cfg_t;
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]    write_ptr;
-    logic                     stopped;
-    logic                     draining;
-    logic                     busy;
+    logic [AXI_ADDR_W-1:0] write_ptr;
+    logic                  stopped;
+    logic                  draining;
+    logic                  busy;
   } ring_status_t;
 
   typedef struct packed {
-    logic signed [SCORE_W-1:0] score_offset;
-    logic [4:0]               score_shift;
+    logic signed [SCORE_W-1:0]   score_offset;
+    logic [4:0]                  score_shift;
     logic signed [FEATURE_W-1:0] energy_offset;
-    logic [4:0]               energy_shift;
+    logic [4:0]                  energy_shift;
   } hist_cfg_t;
 
   // ==========================================================================
@@ -224,20 +224,20 @@ package cm_pkg;
   // Trigger events: cm_front to cm_feat
   // ==========================================================================
   typedef struct packed {
-    logic                      valid;
-    logic                      odd;
-    logic [SAMPLE_INDEX_W-1:0] gate_start;
-    logic [STAMP_W-1:0]        stamp;
-    logic [TS_W-1:0]           timestamp;
-    logic [SAMPLE_W-1:0]       baseline;
+    logic                       valid;
+    logic                       odd;
+    logic [SAMPLE_INDEX_W-1:0]  gate_start;
+    logic [STAMP_W-1:0]         stamp;
+    logic [TS_W-1:0]            timestamp;
+    logic [SAMPLE_W-1:0]        baseline;
     logic signed [SIGNED_W-1:0] peak;
-    logic [SEQ_W-1:0]          seq;
+    logic [SEQ_W-1:0]           seq;
   } trigger_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic                      odd;
-    logic                      pileup;
+    logic valid;
+    logic odd;
+    logic pileup;
   } gate_end_t;
 
   // ==========================================================================
@@ -264,37 +264,37 @@ package cm_pkg;
   } cfd_request_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic                       odd;
-    logic [FRAC_W-1:0]          fraction;
+    logic              valid;
+    logic              odd;
+    logic [FRAC_W-1:0] fraction;
   } cfd_result_t;
 
   // ==========================================================================
   // Pulse context: cm_feat to cm_arb, and through cm_tree
   // ==========================================================================
   typedef struct packed {
-    logic [CHANNEL_W-1:0]      channel;
-    feature_vec_t              features;
-    logic [STAMP_W-1:0]        stamp;
-    logic [TIME_W-1:0]         time_stamp;
-    logic [SAMPLE_W-1:0]       baseline;
-    logic [SEQ_W-1:0]          seq;
+    logic [CHANNEL_W-1:0] channel;
+    feature_vec_t         features;
+    logic [STAMP_W-1:0]   stamp;
+    logic [TIME_W-1:0]    time_stamp;
+    logic [SAMPLE_W-1:0]  baseline;
+    logic [SEQ_W-1:0]     seq;
   } pulse_t;
 
   typedef struct packed {
-    logic                      valid;
-    pulse_t                    pulse;
+    logic   valid;
+    pulse_t pulse;
   } feature_record_t;
 
   // ==========================================================================
   // Tree issue: cm_arb to cm_tree
   // ==========================================================================
   typedef struct packed {
-    logic                      valid;
-    logic                      first;
-    logic                      last;
-    logic [TREE_W-1:0]         tree;
-    pulse_t                    pulse;
+    logic              valid;
+    logic              first;
+    logic              last;
+    logic [TREE_W-1:0] tree;
+    pulse_t            pulse;
   } tree_issue_t;
 
   // ==========================================================================
@@ -307,17 +307,17 @@ package cm_pkg;
   } threshold_node_t;
 
   typedef struct packed {
-    logic                          ratio;
-    logic [FEATURE_IDX_W-1:0]      feature_i;
-    logic [FEATURE_IDX_W-1:0]      feature_j;
-    logic [RATIO_K_W-1:0]          shift;
-    logic [RATIO_C_W-1:0]          constant;
-    logic [1:0]                    reserved;
+    logic                     ratio;
+    logic [FEATURE_IDX_W-1:0] feature_i;
+    logic [FEATURE_IDX_W-1:0] feature_j;
+    logic [RATIO_K_W-1:0]     shift;
+    logic [RATIO_C_W-1:0]     constant;
+    logic [1:0]               reserved;
   } ratio_node_t;
 
   typedef union packed {
-    threshold_node_t               threshold;
-    ratio_node_t                   ratio;
+    threshold_node_t threshold;
+    ratio_node_t     ratio;
   } node_t;
 
   // ==========================================================================
@@ -334,20 +334,20 @@ package cm_pkg;
   // Model window: cm_regs to cm_tree
   // ==========================================================================
   typedef struct packed {
-    logic                      valid;
-    logic                      write;
-    logic [TREE_W-1:0]         tree;
-    logic [6:0]                word;
-    logic [APB_DATA_W-1:0]     data;
+    logic                  valid;
+    logic                  write;
+    logic [TREE_W-1:0]     tree;
+    logic [6:0]            word;
+    logic [APB_DATA_W-1:0] data;
   } model_access_t;
 
   // ==========================================================================
   // Histogram: cm_fab to cm_hist
   // ==========================================================================
   typedef struct packed {
-    logic                          valid;
-    logic signed [SCORE_W-1:0]     score;
-    logic signed [FEATURE_W-1:0]   energy;
+    logic                        valid;
+    logic signed [SCORE_W-1:0]   score;
+    logic signed [FEATURE_W-1:0] energy;
   } hist_hit_t;
 
   // ==========================================================================
@@ -359,7 +359,7 @@ package cm_pkg;
   // Waveform capture: cm_fab to cm_wbuf, cm_wbuf and cm_fab to cm_dma
   // ==========================================================================
   localparam int unsigned WBUF_WORD_ADDR_W = 8;
-  localparam int unsigned WAVE_WORDS_W     = 7;
+  localparam int unsigned WAVE_WORDS_W = 7;
 
   typedef struct packed {
     logic                        valid;
@@ -368,50 +368,50 @@ package cm_pkg;
   } wbuf_read_t;
 
   typedef struct packed {
-    logic                        ready;
-    logic                        valid;
-    logic                        odd;
-    logic [AXI_DATA_W-1:0]       data;
+    logic                  ready;
+    logic                  valid;
+    logic                  odd;
+    logic [AXI_DATA_W-1:0] data;
   } wbuf_data_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic                        first;
-    logic                        last;
-    logic [WAVE_WORDS_W-1:0]     words;
-    logic [AXI_DATA_W-1:0]       data;
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic [WAVE_WORDS_W-1:0] words;  // entry length, valid with first
+    logic [AXI_DATA_W-1:0]   data;
   } wave_word_t;
 
   // ==========================================================================
   // Engine statistics: cm_arb to cm_regs
   // ==========================================================================
   typedef struct packed {
-    logic                        issue;
-    logic                        grant;
-    logic [15:0]                 wait_cycles;
+    logic        issue;
+    logic        grant;
+    logic [15:0] wait_cycles;
   } engine_stat_t;
 
   // ==========================================================================
   // Histogram window: cm_regs to cm_hist
   // ==========================================================================
   typedef struct packed {
-    logic                        valid;
-    logic [2*HIST_BINS_W-1:0]    bin;
+    logic                     valid;
+    logic [2*HIST_BINS_W-1:0] bin;
   } hist_read_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic [HIST_BIN_W-1:0]       data;
+    logic                  valid;
+    logic [HIST_BIN_W-1:0] data;
   } hist_rdata_t;
 
   // ==========================================================================
   // Ring events: cm_dma to cm_regs
   // ==========================================================================
   typedef struct packed {
-    logic                        drop;
-    logic                        error;
-    logic [1:0]                  error_resp;
-    logic                        watermark;
+    logic       drop;
+    logic       error;
+    logic [1:0] error_resp;
+    logic       watermark;
   } ring_event_t;
 
 endpackage
