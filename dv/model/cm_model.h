@@ -33,6 +33,10 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
 // *data), 0 when the value depends on timing the model does not track.
 int cm_model_apb_read(int addr, uint32_t *data);
 
+// Added: expected PSLVERR of an APB read (unmapped address, or the model
+// window while not idle).
+int cm_model_apb_read_error(int addr, int idle);
+
 // ============================================================================
 // Stimulus
 // ============================================================================
@@ -61,6 +65,11 @@ int cm_model_next_strobe(int *ch, int *class_id, int64_t *edge);
 // none is known yet. *edge_hold is the holding edge t_h, *edge_issue the issue
 // edge t_i.
 int cm_model_next_record(uint32_t *words, int64_t *edge_hold, int64_t *edge_issue);
+
+// Added: next record routed to the event ring (sink 0) by CH_SINKS, in engine
+// order, as ten 32-bit halves. Event-queue and ring drops depend on AXI timing
+// and are not modelled, so the ring holds a subsequence of these records.
+int cm_model_next_event(uint32_t *words);
 
 // Expected value of a histogram bin over every record routed to it so far
 // (assuming no histogram drop).

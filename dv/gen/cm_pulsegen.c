@@ -1,0 +1,400 @@
+// ============================================================================
+// cm_pulsegen.c : double-exponential pulses with noise and wander
+// ============================================================================
+
+#include <math.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cm_pulsegen.h"
+
+#define PG_CHANNELS     16
+#define PG_SAMPLE_RATE  266.6666666666667e6
+#define PG_CODE_MAX     16383
+#define PG_UNDER_FACTOR 4.0
+#define PG_TWO_PI       6.283185307179586
+
+// ============================================================================
+// State
+// ============================================================================
+typedef struct {
+  double start;
+  double amplitude;
+  int    neutron;
+} pg_pulse_t;
+
+typedef struct {
+  pg_pulse_t *items;
+  int         count;
+  int         capacity;
+} pg_list_t;
+
+typedef struct {
+  double rate;
+  double neutron_fraction;
+  double amp_min;
+  double amp_max;
+  double baseline;
+  double noise_rms;
+  double wander_amp;
+  double wander_period;
+  double undershoot;
+  double tau_rise;
+  double tau_fast;
+  double tau_slow;
+  double slow_fraction[2];
+  int    polarity;
+  double seed_offset;
+
+  uint64_t rng;
+  int      have_spare;
+  double   spare;
+  int64_t  index;
+  double   next_arrival;
+
+  int      shape_valid;
+  double   peak_scale[2];
+  double   integral[2];
+
+  pg_list_t active;
+  pg_list_t truth;
+} pg_channel_t;
+
+static pg_channel_t pg_chan[PG_CHANNELS];
+static unsigned     pg_seed;
+static int          pg_ready;
+
+// ============================================================================
+// Random numbers
+// ============================================================================
+static uint64_t splitmix(uint64_t value) {
+  value += 0x9E3779B97F4A7C15ull;
+  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
+  value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
+  return value ^ (value >> 31);
+}
+
+static double uniform(pg_channel_t *chan) {
+  uint64_t x = chan->rng;
+  x ^= x >> 12;
+  x ^= x << 25;
+  x ^= x >> 27;
+  chan->rng = x;
+  return ((double)((x * 0x2545F4914F6CDD1Dull) >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double gauss(pg_channel_t *chan) {
+  double radius, angle;
+
+  if (chan->have_spare) {
+    chan->have_spare = 0;
+    return chan->spare;
+  }
+  radius = sqrt(-2.0 * log(uniform(chan)));
+  angle  = PG_TWO_PI * uniform(chan);
+  chan->spare      = radius * sin(angle);
+  chan->have_spare = 1;
+  return radius * cos(angle);
+}
+
+static void reseed(int ch) {
+  pg_channel_t *chan = &pg_chan[ch];
+  uint64_t offset = (uint64_t)(int64_t)llround(chan->seed_offset);
+
+  chan->rng = splitmix(((uint64_t)pg_seed << 20) ^ ((uint64_t)ch << 8) ^ splitmix(offset));
+  if (!chan->rng) {
+    chan->rng = 1;
+  }
+  chan->have_spare = 0;
+}
+
+static void draw_arrival(pg_channel_t *chan, double from) {
+  if (chan->rate > 0.0) {
+    chan->next_arrival = from - log(uniform(chan)) * PG_SAMPLE_RATE / chan->rate;
+  } else {
+    chan->next_arrival = HUGE_VAL;
+  }
+}
+
+// ============================================================================
+// Pulse shape
+// ============================================================================
+static double light(const pg_channel_t *chan, int neutron, double t) {
+  double slow = chan->slow_fraction[neutron];
+  double rise = 1.0 - exp(-t / chan->tau_rise);
+  return rise * ((1.0 - slow) / chan->tau_fast * exp(-t / chan->tau_fast) +
+                 slow / chan->tau_slow * exp(-t / chan->tau_slow));
+}
+
+static void update_shape(pg_channel_t *chan) {
+  int neutron;
+
+  if (chan->tau_rise < 0.01) {
+    chan->tau_rise = 0.01;
+  }
+  if (chan->tau_fast < 0.01) {
+    chan->tau_fast = 0.01;
+  }
+  if (chan->tau_slow < 0.01) {
+    chan->tau_slow = 0.01;
+  }
+
+  // Peak found on a fine grid, so that amplitude is the peak height
+  for (neutron = 0; neutron < 2; neutron++) {
+    double peak = 0.0, t;
+    double slow = chan->slow_fraction[neutron];
+    double span = 10.0 * (chan->tau_rise + chan->tau_fast) + 2.0 * chan->tau_slow;
+    for (t = 0.0; t < span; t += 0.005) {
+      double value = light(chan, neutron, t);
+      if (value > peak) {
+        peak = value;
+      }
+    }
+    chan->peak_scale[neutron] = peak > 0.0 ? 1.0 / peak : 0.0;
+    chan->integral[neutron] =
+        chan->peak_scale[neutron] *
+        ((1.0 - slow) * chan->tau_fast / (chan->tau_fast + chan->tau_rise) +
+         slow * chan->tau_slow / (chan->tau_slow + chan->tau_rise));
+  }
+  chan->shape_valid = 1;
+}
+
+static double pulse_value(const pg_channel_t *chan, const pg_pulse_t *pulse, double t) {
+  double value = pulse->amplitude * chan->peak_scale[pulse->neutron] * light(chan, pulse->neutron, t);
+
+  if (chan->undershoot > 0.0) {
+    double tau_under = PG_UNDER_FACTOR * chan->tau_slow;
+    double area = chan->undershoot * pulse->amplitude * chan->integral[pulse->neutron];
+    value -= area * (exp(-t / tau_under) - exp(-t / chan->tau_slow)) / (tau_under - chan->tau_slow);
+  }
+  return value;
+}
+
+static double pulse_span(const pg_channel_t *chan) {
+  double tau = chan->undershoot > 0.0 ? PG_UNDER_FACTOR * chan->tau_slow : chan->tau_slow;
+  if (chan->tau_fast > tau) {
+    tau = chan->tau_fast;
+  }
+  return 12.0 * tau + 10.0 * chan->tau_rise + 16.0;
+}
+
+// ============================================================================
+// Lists
+// ============================================================================
+static void list_free(pg_list_t *list) {
+  free(list->items);
+  memset(list, 0, sizeof(*list));
+}
+
+static void list_grow(pg_list_t *list) {
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 64;
+    list->items = (pg_pulse_t *)realloc(list->items, (size_t)list->capacity * sizeof(pg_pulse_t));
+  }
+}
+
+static void add_pulse(pg_channel_t *chan, double start, double amplitude, int neutron) {
+  int index;
+
+  list_grow(&chan->active);
+  chan->active.items[chan->active.count].start     = start;
+  chan->active.items[chan->active.count].amplitude = amplitude;
+  chan->active.items[chan->active.count].neutron   = neutron;
+  chan->active.count++;
+
+  // Truth stays sorted by start time
+  list_grow(&chan->truth);
+  index = chan->truth.count;
+  while (index > 0 && chan->truth.items[index - 1].start > start) {
+    chan->truth.items[index] = chan->truth.items[index - 1];
+    index--;
+  }
+  chan->truth.items[index].start     = start;
+  chan->truth.items[index].amplitude = amplitude;
+  chan->truth.items[index].neutron   = neutron;
+  chan->truth.count++;
+}
+
+// ============================================================================
+// Entry points
+// ============================================================================
+void pg_reset(unsigned seed) {
+  int ch;
+
+  pg_seed  = seed;
+  pg_ready = 1;
+  for (ch = 0; ch < PG_CHANNELS; ch++) {
+    pg_channel_t *chan = &pg_chan[ch];
+    list_free(&chan->active);
+    list_free(&chan->truth);
+    memset(chan, 0, sizeof(*chan));
+    chan->neutron_fraction = 0.5;
+    chan->amp_min          = 200.0;
+    chan->amp_max          = 4000.0;
+    chan->baseline         = 1000.0;
+    chan->noise_rms        = 2.0;
+    chan->wander_period    = 100000.0;
+    chan->tau_rise         = 1.0;
+    chan->tau_fast         = 2.0;
+    chan->tau_slow         = 40.0;
+    chan->slow_fraction[0] = 0.10;
+    chan->slow_fraction[1] = 0.25;
+    reseed(ch);
+    draw_arrival(chan, 0.0);
+  }
+}
+
+static void set_one(int ch, const char *key, double value) {
+  pg_channel_t *chan = &pg_chan[ch];
+
+  if (!strcmp(key, "rate_cps")) {
+    chan->rate = value;
+    draw_arrival(chan, (double)chan->index);
+  } else if (!strcmp(key, "neutron_fraction")) {
+    chan->neutron_fraction = value;
+  } else if (!strcmp(key, "amp_min")) {
+    chan->amp_min = value;
+  } else if (!strcmp(key, "amp_max")) {
+    chan->amp_max = value;
+  } else if (!strcmp(key, "baseline")) {
+    chan->baseline = value;
+  } else if (!strcmp(key, "noise_rms")) {
+    chan->noise_rms = value;
+  } else if (!strcmp(key, "wander_amp")) {
+    chan->wander_amp = value;
+  } else if (!strcmp(key, "wander_period")) {
+    chan->wander_period = value;
+  } else if (!strcmp(key, "undershoot")) {
+    chan->undershoot = value;
+  } else if (!strcmp(key, "tau_rise")) {
+    chan->tau_rise = value;
+    chan->shape_valid = 0;
+  } else if (!strcmp(key, "tau_fast")) {
+    chan->tau_fast = value;
+    chan->shape_valid = 0;
+  } else if (!strcmp(key, "tau_slow")) {
+    chan->tau_slow = value;
+    chan->shape_valid = 0;
+  } else if (!strcmp(key, "slow_gamma")) {
+    chan->slow_fraction[0] = value;
+    chan->shape_valid = 0;
+  } else if (!strcmp(key, "slow_neutron")) {
+    chan->slow_fraction[1] = value;
+    chan->shape_valid = 0;
+  } else if (!strcmp(key, "polarity")) {
+    chan->polarity = value != 0.0;
+  } else if (!strcmp(key, "seed_offset")) {
+    chan->seed_offset = value;
+    reseed(ch);
+    draw_arrival(chan, (double)chan->index);
+  }
+}
+
+void pg_set(int ch, const char *key, double value) {
+  int index;
+
+  if (!key) {
+    return;
+  }
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+  if (ch < 0) {
+    for (index = 0; index < PG_CHANNELS; index++) {
+      set_one(index, key, value);
+    }
+  } else if (ch < PG_CHANNELS) {
+    set_one(ch, key, value);
+  }
+}
+
+void pg_pulse(int ch, double delay_samples, double amplitude, int neutron) {
+  if (ch < 0 || ch >= PG_CHANNELS) {
+    return;
+  }
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+  add_pulse(&pg_chan[ch], (double)pg_chan[ch].index + delay_samples, amplitude, neutron != 0);
+}
+
+int pg_next(int ch) {
+  pg_channel_t *chan;
+  double now, value, signal = 0.0, span;
+  int index, kept = 0;
+  long code;
+
+  if (ch < 0 || ch >= PG_CHANNELS) {
+    return 0;
+  }
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+  chan = &pg_chan[ch];
+  if (!chan->shape_valid) {
+    update_shape(chan);
+  }
+  now = (double)chan->index;
+
+  // Random arrivals up to this sample
+  while (chan->next_arrival <= now) {
+    double amplitude = chan->amp_min + (chan->amp_max - chan->amp_min) * uniform(chan);
+    int    neutron   = uniform(chan) < chan->neutron_fraction;
+    add_pulse(chan, chan->next_arrival, amplitude, neutron);
+    draw_arrival(chan, chan->next_arrival);
+  }
+
+  // Sum of active pulses, dropping those that have decayed
+  span = pulse_span(chan);
+  for (index = 0; index < chan->active.count; index++) {
+    pg_pulse_t *pulse = &chan->active.items[index];
+    double t = now - pulse->start;
+    if (t > span) {
+      continue;
+    }
+    if (t >= 0.0) {
+      signal += pulse_value(chan, pulse, t);
+    }
+    chan->active.items[kept++] = *pulse;
+  }
+  chan->active.count = kept;
+
+  value = chan->baseline + (chan->polarity ? -signal : signal);
+  if (chan->wander_amp != 0.0 && chan->wander_period > 0.0) {
+    value += chan->wander_amp * sin(PG_TWO_PI * now / chan->wander_period);
+  }
+  if (chan->noise_rms > 0.0) {
+    value += chan->noise_rms * gauss(chan);
+  }
+  chan->index++;
+
+  code = lround(floor(value + 0.5));
+  if (code < 0) {
+    code = 0;
+  }
+  if (code > PG_CODE_MAX) {
+    code = PG_CODE_MAX;
+  }
+  return (int)code;
+}
+
+int pg_truth(int ch, int index, double *start, double *amplitude) {
+  const pg_pulse_t *pulse;
+
+  if (ch < 0 || ch >= PG_CHANNELS || index < 0 || index >= pg_chan[ch].truth.count) {
+    return -1;
+  }
+  pulse = &pg_chan[ch].truth.items[index];
+  if (start) {
+    *start = pulse->start;
+  }
+  if (amplitude) {
+    *amplitude = pulse->amplitude;
+  }
+  return pulse->neutron;
+}
+
+int pg_count(int ch) {
+  return ch >= 0 && ch < PG_CHANNELS ? pg_chan[ch].truth.count : 0;
+}

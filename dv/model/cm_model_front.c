@@ -1,0 +1,421 @@
+// ============================================================================
+// cm_model_front.c : sample capture, trigger, features and timestamp
+// ============================================================================
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "cm_model_int.h"
+
+cmm_front_t cmm_front;
+
+// ============================================================================
+// Arithmetic helpers
+// ============================================================================
+int64_t cmm_floor_shift(int64_t value, int shift) {
+  if (shift <= 0) {
+    return value;
+  }
+  if (value >= 0) {
+    return value >> shift;
+  }
+  return -((-value + (((int64_t)1) << shift) - 1) >> shift);
+}
+
+int32_t cmm_sat21(int64_t value) {
+  if (value > 1048575) {
+    return 1048575;
+  }
+  if (value < -1048576) {
+    return -1048576;
+  }
+  return (int32_t)value;
+}
+
+static int run_applies(int64_t edge) {
+  if (cmm_front.run_start == CMM_NEVER || edge < cmm_front.run_start + 2) {
+    return 0;
+  }
+  return cmm_front.run_stop == CMM_NEVER || edge < cmm_front.run_stop + 2;
+}
+
+// ============================================================================
+// Reset and runs
+// ============================================================================
+void cmm_front_reset(void) {
+  int ch;
+
+  memset(&cmm_front, 0, sizeof(cmm_front));
+  cmm_front.run_start = CMM_NEVER;
+  cmm_front.run_stop  = CMM_NEVER;
+  for (ch = 0; ch < CMM_CHANNELS; ch++) {
+    cmm_front.chan[ch].next_slot = ch & 1;
+  }
+}
+
+void cmm_front_run_start(int64_t edge) {
+  int ch;
+
+  cmm_front.run_start = edge;
+  cmm_front.run_stop  = CMM_NEVER;
+  for (ch = 0; ch < CMM_CHANNELS; ch++) {
+    cmm_channel_t *chan = &cmm_front.chan[ch];
+    chan->active  = 0;
+    chan->seeking = cmm_front.cfg[ch].enable;
+  }
+}
+
+void cmm_front_run_stop(int64_t edge) {
+  if (cmm_front.run_start != CMM_NEVER && cmm_front.run_stop == CMM_NEVER) {
+    cmm_front.run_stop = edge;
+  }
+}
+
+int cmm_front_busy(void) {
+  int ch;
+
+  for (ch = 0; ch < CMM_CHANNELS; ch++) {
+    if (cmm_front.chan[ch].open || cmm_front.chan[ch].held_count) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+// ============================================================================
+// Timestamp
+// ============================================================================
+void cmm_front_sync_load(int64_t edge, uint64_t value) {
+  cmm_sync_load_t *load;
+
+  if (cmm_front.sync_count == CMM_SYNC_DEPTH) {
+    memmove(&cmm_front.sync[0], &cmm_front.sync[1],
+            sizeof(cmm_sync_load_t) * (CMM_SYNC_DEPTH - 1));
+    cmm_front.sync_count--;
+  }
+  load = &cmm_front.sync[cmm_front.sync_count++];
+  load->edge  = edge;
+  load->value = value & CMM_TS_MASK;
+}
+
+uint64_t cmm_timestamp(int64_t edge) {
+  int index;
+
+  for (index = cmm_front.sync_count - 1; index >= 0; index--) {
+    const cmm_sync_load_t *load = &cmm_front.sync[index];
+    if (load->edge <= edge) {
+      return (load->value + (uint64_t)(edge - load->edge)) & CMM_TS_MASK;
+    }
+  }
+  return (uint64_t)edge & CMM_TS_MASK;
+}
+
+// ============================================================================
+// Features of a completed gate
+// ============================================================================
+static void finish_pulse(int ch) {
+  cmm_channel_t   *chan = &cmm_front.chan[ch];
+  const cmm_cfg_t *cfg  = &cmm_front.cfg[ch];
+  cmm_pulse_t      pulse;
+  int64_t g        = chan->open_nt - cfg->pre;
+  int64_t nt       = chan->open_nt;
+  int64_t rise_end = nt + cfg->peak_window - 1;
+  int64_t b        = chan->open_baseline;
+  int64_t sum_short = 0, sum_long = 0, sum_tail1 = 0, sum_tail2 = 0;
+  int64_t peak = INT64_MIN;
+  int64_t m, m10 = -1, m90 = -1, mc = -1;
+  int saturated = 0, underrun = 0, rising = 0, flags;
+  uint64_t ts;
+
+  // Gate sums and marks
+  for (m = g; m < g + cfg->long_len; m++) {
+    const cmm_sample_t *sample = &chan->history[m & (CMM_HISTORY - 1)];
+    int64_t v = sample->s - b;
+    int64_t offset = m - g;
+    sum_long += v;
+    if (offset < cfg->short_len) {
+      sum_short += v;
+    }
+    if (offset >= cfg->tail1) {
+      sum_tail1 += v;
+    }
+    if (offset >= cfg->tail2) {
+      sum_tail2 += v;
+    }
+    saturated |= sample->saturated;
+    underrun  |= sample->repeated;
+    rising    += sample->rising;
+  }
+
+  // Peak
+  for (m = nt; m <= rise_end; m++) {
+    int64_t v = chan->history[m & (CMM_HISTORY - 1)].s - b;
+    if (v > peak) {
+      peak = v;
+    }
+  }
+
+  // Rise time and CFD crossing
+  for (m = g; m <= rise_end; m++) {
+    int64_t v = chan->history[m & (CMM_HISTORY - 1)].s - b;
+    if (m10 < 0 && 10 * v >= peak) {
+      m10 = m;
+    }
+    if (m90 < 0 && 10 * v >= 9 * peak) {
+      m90 = m;
+    }
+    if (mc < 0 && 256 * v >= cfg->cfd_fraction * peak) {
+      mc = m;
+    }
+  }
+
+  flags = saturated | ((rising >= 2) << 1) | ((sum_tail1 < 0) << 2) | (underrun << 4);
+
+  memset(&pulse, 0, sizeof(pulse));
+  pulse.channel     = ch;
+  pulse.features[0] = cmm_sat21(cmm_floor_shift(sum_short, cfg->sum_shift));
+  pulse.features[1] = cmm_sat21(cmm_floor_shift(sum_long, cfg->sum_shift));
+  pulse.features[2] = cmm_sat21(cmm_floor_shift(sum_tail1, cfg->sum_shift));
+  pulse.features[3] = cmm_sat21(cmm_floor_shift(sum_tail2, cfg->sum_shift));
+  pulse.features[4] = (int32_t)peak;
+  pulse.features[5] = (int32_t)(m90 - m10);
+  pulse.features[6] = cmm_sat21(
+      cmm_floor_shift((int64_t)pulse.features[1] * cfg->gain, cfg->energy_shift) +
+      cfg->energy_offset);
+
+  // CFD fraction and time base
+  ts = cmm_timestamp(chan->open_port);
+  if (mc == g) {
+    flags |= 1 << 3;
+    pulse.fraction  = 0;
+    pulse.time_base = (ts - (uint64_t)(2 * cfg->pre)) & CMM_TS_MASK;
+  } else {
+    int64_t a     = chan->history[(mc - 1) & (CMM_HISTORY - 1)].s - b;
+    int64_t c     = chan->history[mc & (CMM_HISTORY - 1)].s - b;
+    int64_t level = (int64_t)cfg->cfd_fraction * peak;
+    int q;
+    pulse.fraction = 0;
+    for (q = 15; q >= 0; q--) {
+      if (16 * (16 * a + q * (c - a)) < level) {
+        pulse.fraction = q;
+        break;
+      }
+    }
+    pulse.time_base = (ts + (uint64_t)(2 * (mc - 1 - nt))) & CMM_TS_MASK;
+  }
+  pulse.features[7] = flags;
+
+  pulse.baseline  = (int)b;
+  pulse.stamp     = (int)(chan->open_port & (CMM_STAMP_MOD - 1));
+  pulse.seq       = chan->open_seq;
+  pulse.port_edge = chan->open_port;
+  pulse.slot_edge = chan->open_slot;
+  pulse.hold_edge = chan->open_slot + 2 * (cfg->long_len - cfg->pre) + CMM_FEATURE_BASE;
+
+  chan->open = 0;
+  cmm_engine_hold(&pulse);
+}
+
+// ============================================================================
+// One sample of a run: baseline, pile-up and trigger state
+// ============================================================================
+static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
+  cmm_channel_t   *chan = &cmm_front.chan[ch];
+  const cmm_cfg_t *cfg  = &cmm_front.cfg[ch];
+  int64_t n = chan->n;
+  cmm_sample_t *sample = &chan->history[n & (CMM_HISTORY - 1)];
+  int32_t s = cfg->polarity ? 16383 - code : code;
+  int32_t y, lagged, deriv;
+  int frozen = 0;
+  int next   = chan->state;
+
+  // Seed
+  if (n == 0) {
+    chan->baseline   = 256 * (int64_t)s;
+    chan->seed_s     = s;
+    chan->deriv_prev = 0;
+    chan->unfrozen   = 0;
+    chan->state      = CMM_START;
+    chan->attempt    = 0;
+    next             = CMM_START;
+  }
+
+  sample->s         = s;
+  sample->saturated = code >= cfg->sat_high || code <= cfg->sat_low;
+  sample->repeated  = (uint8_t)repeated;
+
+  y = s - (int32_t)(chan->baseline >> 8);
+
+  // Lagged derivative
+  lagged = n - cfg->deriv_lag >= 0
+               ? chan->history[(n - cfg->deriv_lag) & (CMM_HISTORY - 1)].s
+               : chan->seed_s;
+  deriv = s - lagged;
+  sample->rising = deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold;
+  chan->deriv_prev = deriv;
+
+  // Trigger state
+  switch (chan->state) {
+    case CMM_START:
+      if (n >= 16 && y < cfg->rearm) {
+        next = CMM_ARMED;
+      }
+      break;
+
+    case CMM_ARMED:
+      if (run_applies(slot) && y >= cfg->threshold) {
+        frozen             = 1;
+        chan->attempt      = 0;
+        chan->dead_last    = n + cfg->dead_time_eff - 1;
+        next               = chan->dead_last > n ? CMM_DEAD : CMM_WAIT_REARM;
+        chan->open         = 1;
+        chan->open_nt      = n;
+        chan->open_last    = n - cfg->pre + cfg->long_len - 1;
+        chan->open_port    = port;
+        chan->open_slot    = slot;
+        chan->open_baseline = (int)(chan->baseline >> 8);
+        chan->open_seq     = chan->seq++;
+        chan->triggers++;
+      }
+      break;
+
+    case CMM_DEAD:
+      frozen = 1;
+      if (y < cfg->rearm) {
+        chan->attempt = 1;
+      } else if (y >= cfg->threshold && chan->attempt) {
+        // Losses are counted only for samples that RUN applies to.
+        if (run_applies(slot)) {
+          chan->losses++;
+        }
+        chan->attempt = 0;
+      }
+      if (n == chan->dead_last) {
+        next = chan->attempt ? CMM_ARMED : CMM_WAIT_REARM;
+      }
+      break;
+
+    default:
+      frozen = 1;
+      if (y < cfg->rearm) {
+        next = CMM_ARMED;
+      }
+      break;
+  }
+  chan->state = next;
+
+  // Baseline tracker
+  chan->unfrozen = frozen ? 0 : (chan->unfrozen < 31 ? chan->unfrozen + 1 : 31);
+  if (chan->unfrozen >= cfg->pre + 1) {
+    int64_t old = chan->history[(n - cfg->pre) & (CMM_HISTORY - 1)].s;
+    chan->baseline += cmm_floor_shift(256 * old - chan->baseline, cfg->baseline_shift);
+  }
+
+  if (chan->open && n == chan->open_last) {
+    finish_pulse(ch);
+  }
+  chan->n = n + 1;
+}
+
+// ============================================================================
+// Slots
+// ============================================================================
+static void slot(int ch, int64_t edge) {
+  cmm_channel_t   *chan = &cmm_front.chan[ch];
+  const cmm_cfg_t *cfg  = &cmm_front.cfg[ch];
+  int code, repeated;
+  int64_t port;
+
+  if (chan->pending) {
+    code     = chan->pending_code;
+    port     = chan->pending_port;
+    repeated = 0;
+    chan->pending = 0;
+  } else if (chan->have_last) {
+    code     = chan->last_code;
+    port     = chan->last_port + 2;
+    repeated = 1;
+  } else {
+    return;
+  }
+  chan->have_last = 1;
+  chan->last_code = code;
+  chan->last_port = port;
+
+  if (!cfg->enable) {
+    return;
+  }
+  if (chan->seeking && !repeated && edge >= cmm_front.run_start + 2) {
+    chan->seeking = 0;
+    chan->active  = 1;
+    chan->n       = 0;
+    chan->seq     = 0;
+    chan->open    = 0;
+  }
+  if (!chan->active) {
+    return;
+  }
+  if (repeated && run_applies(edge)) {
+    chan->underruns++;
+  }
+  step(ch, edge, port, code, repeated);
+}
+
+static void slots_to(int ch, int64_t last_slot) {
+  cmm_channel_t   *chan = &cmm_front.chan[ch];
+  const cmm_cfg_t *cfg  = &cmm_front.cfg[ch];
+
+  while (chan->next_slot <= last_slot) {
+    // Quiet channel: repeats only move the last port edge
+    if (!cfg->enable || (!chan->active && !chan->seeking)) {
+      int64_t count;
+      if (chan->pending) {
+        slot(ch, chan->next_slot);
+        chan->next_slot += 2;
+        continue;
+      }
+      count = (last_slot - chan->next_slot) / 2 + 1;
+      if (chan->have_last) {
+        chan->last_port += 2 * count;
+      }
+      chan->next_slot += 2 * count;
+      break;
+    }
+    slot(ch, chan->next_slot);
+    chan->next_slot += 2;
+  }
+}
+
+void cmm_front_slots(int64_t last_slot) {
+  int ch;
+
+  for (ch = 0; ch < CMM_CHANNELS; ch++) {
+    slots_to(ch, last_slot);
+  }
+}
+
+// ============================================================================
+// Port samples
+// ============================================================================
+void cmm_front_sample(int ch, int64_t edge, int code) {
+  cmm_channel_t *chan;
+
+  if (ch < 0 || ch >= CMM_CHANNELS) {
+    return;
+  }
+  chan = &cmm_front.chan[ch];
+  slots_to(ch, edge);
+
+  if ((edge & 1) == (ch & 1)) {
+    chan->pending = 1;
+  } else if (chan->pending) {
+    if (cmm_front.cfg[ch].enable && run_applies(edge)) {
+      chan->overruns++;
+    }
+    return;
+  } else {
+    chan->pending = 1;
+  }
+  chan->pending_code = code & 0x3FFF;
+  chan->pending_port = edge;
+}

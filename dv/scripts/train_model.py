@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+# ============================================================================
+# train_model.py : boosted-tree training on generated pulses
+# ============================================================================
+"""Train a depth-6 logistic boosted-tree model on generated pulses.
+
+Pulses come from the C pulse generator (pg_dump) and their features from the
+reference model's own front end (cm_feature_dump), so that the training
+features are bit-exact block features. The quantized model is written as APB
+writes and the float model as JSON.
+"""
+
+import argparse
+import json
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+FEATURE_MIN = -(1 << 20)
+FEATURE_MAX = (1 << 20) - 1
+RATIO_PAIRS = ((2, 1), (3, 1), (0, 1))
+RATIO_SHIFT = 12
+LEAF_SCALE = 4096
+DEPTH = 6
+
+
+# ============================================================================
+# Data
+# ============================================================================
+def build_tools(work):
+    work.mkdir(parents=True, exist_ok=True)
+    flags = ["gcc", "-std=c99", "-O2", "-Wall"]
+    subprocess.run(flags + ["-o", str(work / "pg_dump"), str(ROOT / "dv/gen/pg_dump.c"),
+                            str(ROOT / "dv/gen/cm_pulsegen.c"), "-lm"], check=True)
+    subprocess.run(flags + ["-o", str(work / "cm_feature_dump"),
+                            str(ROOT / "dv/model/cm_feature_dump.c"),
+                            str(ROOT / "dv/model/cm_model.c"),
+                            str(ROOT / "dv/model/cm_model_front.c")], check=True)
+
+
+def pulses(work, name, seed, samples, rate, apb=None):
+    """Records (channel class score f0..f7 time_base fraction) and labels."""
+    prefix = work / name
+    subprocess.run([str(work / "pg_dump"), "--seed", str(seed), "--samples", str(samples),
+                    "--out", str(prefix), f"rate_cps={rate}"], check=True)
+    command = [str(work / "cm_feature_dump"), str(prefix) + ".bin"]
+    if apb:
+        command += ["--apb", str(apb)]
+    with open(str(prefix) + ".rec", "w") as out:
+        subprocess.run(command, check=True, stdout=out)
+    records = np.loadtxt(str(prefix) + ".rec", dtype=np.int64, ndmin=2)
+    labels = np.loadtxt(str(prefix) + ".labels", ndmin=2)
+    return records, labels
+
+
+def match(records, labels, isolation):
+    """Features and labels of clean records with exactly one pulse nearby."""
+    starts = labels[:, 0]
+    # Sample m arrives at edge 2m + 1, and the crossing is time base + 2q/16
+    crossing = (records[:, 11] + records[:, 12] / 8.0 - 1.0) / 2.0
+    keep, label = [], []
+    for index, time in enumerate(crossing):
+        low = np.searchsorted(starts, time - isolation)
+        high = np.searchsorted(starts, time + isolation)
+        if high - low != 1:
+            continue
+        if not -1.0 <= time - starts[low] <= 2.0:
+            continue
+        if records[index, 10] & 3:
+            continue
+        keep.append(index)
+        label.append(int(labels[low, 2]))
+    return records[keep, 3:11], np.array(label, dtype=np.float64)
+
+
+# ============================================================================
+# Trees
+# ============================================================================
+def dummy_node():
+    # Threshold -2^20 on feature 0 is always taken right
+    return {"type": "threshold", "feature": 0, "threshold": FEATURE_MIN}
+
+
+def branch(node, features):
+    if node["type"] == "ratio":
+        left = features[:, node["i"]] * (1 << node["k"])
+        return left >= features[:, node["j"]] * node["c"]
+    return features[:, node["feature"]] >= node["threshold"]
+
+
+def gain_of(g_right, h_right, g_total, h_total, lam, min_hess):
+    g_left, h_left = g_total - g_right, h_total - h_right
+    gain = g_left ** 2 / (h_left + lam) + g_right ** 2 / (h_right + lam) - g_total ** 2 / (h_total + lam)
+    gain[(h_left < min_hess) | (h_right < min_hess)] = -np.inf
+    return gain
+
+
+def best_split(features, grad, hess, allow_ratio, lam, min_hess):
+    best, best_gain = dummy_node(), 1e-9
+    if len(grad) < 2:
+        return best
+    g_total, h_total = grad.sum(), hess.sum()
+
+    # Threshold nodes on the seven numeric features
+    for feature in range(7):
+        column = features[:, feature]
+        order = np.argsort(column, kind="stable")
+        sorted_column = column[order]
+        g_cum = np.concatenate(([0.0], np.cumsum(grad[order])))
+        h_cum = np.concatenate(([0.0], np.cumsum(hess[order])))
+        candidates = np.unique(np.percentile(column, np.linspace(2, 98, 40)).round().astype(np.int64))
+        candidates = candidates[candidates > sorted_column[0]]
+        if len(candidates) == 0:
+            continue
+        cut = np.searchsorted(sorted_column, candidates, side="left")
+        gain = gain_of(g_total - g_cum[cut], h_total - h_cum[cut], g_total, h_total, lam, min_hess)
+        pick = int(np.argmax(gain))
+        if gain[pick] > best_gain:
+            best_gain = gain[pick]
+            best = {"type": "threshold", "feature": feature, "threshold": int(candidates[pick])}
+
+    # Ratio nodes, tail or short against long, at the upper levels only
+    if allow_ratio:
+        for i, j in RATIO_PAIRS:
+            positive = features[:, j] > 0
+            if positive.sum() < 2:
+                continue
+            ratio = features[positive, i] * float(1 << RATIO_SHIFT) / features[positive, j]
+            constants = np.unique(np.clip(np.percentile(ratio, np.linspace(2, 98, 40)).round(), 0, 4095))
+            left = features[:, i][None, :] * (1 << RATIO_SHIFT)
+            right = features[:, j][None, :] * constants.astype(np.int64)[:, None]
+            goes_right = left >= right
+            gain = gain_of(goes_right @ grad, goes_right @ hess, g_total, h_total, lam, min_hess)
+            pick = int(np.argmax(gain))
+            if gain[pick] > best_gain:
+                best_gain = gain[pick]
+                best = {"type": "ratio", "i": i, "j": j, "k": RATIO_SHIFT, "c": int(constants[pick])}
+    return best
+
+
+def fit(features, labels, trees, rate, lam, min_hess):
+    prior = labels.mean()
+    base = float(np.log(prior / (1.0 - prior)))
+    score = np.full(len(labels), base)
+    model = []
+    for tree in range(trees):
+        prob = 1.0 / (1.0 + np.exp(-score))
+        grad, hess = prob - labels, prob * (1.0 - prob)
+        path = np.zeros(len(labels), dtype=np.int64)
+        nodes = []
+        for level in range(DEPTH):
+            following = np.zeros_like(path)
+            for index in range(1 << level):
+                member = path == index
+                node = best_split(features[member], grad[member], hess[member], level < 3, lam, min_hess)
+                nodes.append(node)
+                following[member] = 2 * index + branch(node, features[member])
+            path = following
+        leaves = np.zeros(1 << DEPTH)
+        for leaf in range(1 << DEPTH):
+            member = path == leaf
+            if member.any():
+                leaves[leaf] = -rate * grad[member].sum() / (hess[member].sum() + lam)
+        score += leaves[path]
+        model.append({"nodes": nodes, "leaves": leaves})
+        loss = np.mean(np.logaddexp(0.0, -score * (2 * labels - 1)))
+        print(f"tree {tree:2d} logloss {loss:.4f}", file=sys.stderr)
+    return base, model
+
+
+def evaluate(base, model, features, quantized):
+    score = np.full(len(features), round(base * LEAF_SCALE) if quantized else base, dtype=np.float64)
+    for tree in model:
+        path = np.zeros(len(features), dtype=np.int64)
+        for level in range(DEPTH):
+            bits = np.zeros(len(features), dtype=np.int64)
+            for index in range(1 << level):
+                member = path == index
+                node = tree["nodes"][(1 << level) - 1 + index]
+                bits[member] = branch(node, features[member])
+            path = 2 * path + bits
+        leaves = tree["leaves"]
+        score += np.round(leaves * LEAF_SCALE)[path] if quantized else leaves[path]
+    return score
+
+
+# ============================================================================
+# Output
+# ============================================================================
+def node_word(node):
+    if node["type"] == "ratio":
+        return (1 << 24) | (node["i"] << 21) | (node["j"] << 18) | (node["k"] << 14) | (node["c"] << 2)
+    return (node["feature"] << 21) | (node["threshold"] & 0x1FFFFF)
+
+
+def write_apb(path, header, base, model, threshold):
+    lines = [f"# {header}"]
+    for tree, content in enumerate(model):
+        window = 0x8000 + 0x200 * tree
+        for index, node in enumerate(content["nodes"]):
+            lines.append(f"{window + 4 * index:04X} {node_word(node):08X}")
+        leaves = np.clip(np.round(content["leaves"] * LEAF_SCALE), -32768, 32767).astype(np.int64)
+        for pair in range(32):
+            word = (int(leaves[2 * pair]) & 0xFFFF) | ((int(leaves[2 * pair + 1]) & 0xFFFF) << 16)
+            lines.append(f"{window + 0x100 + 4 * pair:04X} {word:08X}")
+    lines.append(f"0018 {len(model):08X}")
+    lines.append(f"001C {int(np.clip(round(base * LEAF_SCALE), -32768, 32767)) & 0xFFFF:08X}")
+    for channel in range(16):
+        lines.append(f"{0x0428 + 0x40 * channel:04X} {round(threshold * LEAF_SCALE) & 0xFFFFFF:08X}")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def write_json(path, header, base, model, threshold):
+    trees = []
+    for content in model:
+        nodes = []
+        for node in content["nodes"]:
+            if node["type"] == "ratio":
+                nodes.append(dict(node))
+            else:
+                # Midway between integers, so the float and integer tests agree
+                nodes.append({"type": "threshold", "feature": node["feature"],
+                              "threshold": node["threshold"] - 0.5})
+        trees.append({"nodes": nodes, "leaves": [float(value) for value in content["leaves"]]})
+    body = {"scale": LEAF_SCALE, "base_score": base, "score_threshold": threshold, "trees": trees}
+    text = json.dumps(body, indent=1)
+    Path(path).write_text('{"comment": ' + json.dumps(header) + ",\n" + text[1:].lstrip("\n") + "\n")
+
+
+# ============================================================================
+# Main
+# ============================================================================
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--trees", type=int, default=32)
+    parser.add_argument("--samples", type=int, default=24000000)
+    parser.add_argument("--rate", type=float, default=200000.0)
+    parser.add_argument("--learning-rate", type=float, default=0.3)
+    parser.add_argument("--work", default="build/model_train")
+    parser.add_argument("--apb", default="dv/tests/cases/model_trained.apb")
+    parser.add_argument("--json", default="dv/tests/cases/model_trained.json")
+    args = parser.parse_args()
+
+    work = (ROOT / args.work).resolve()
+    build_tools(work)
+    records, labels = pulses(work, "train", args.seed, args.samples, args.rate)
+    features, classes = match(records, labels, isolation=80)
+    print(f"{len(records)} records, {len(classes)} clean, {classes.mean():.3f} neutron",
+          file=sys.stderr)
+
+    base, model = fit(features.astype(np.int64), classes, args.trees, args.learning_rate,
+                      lam=1.0, min_hess=2.0)
+    threshold = 0.0
+    float_class = evaluate(base, model, features, quantized=False) >= threshold
+    fixed_class = evaluate(base, model, features, quantized=True) >= round(threshold * LEAF_SCALE)
+    print(f"training accuracy {np.mean(float_class == classes):.4f}, "
+          f"float and fixed agree on {np.mean(float_class == fixed_class):.4f}", file=sys.stderr)
+    ratios = sum(node["type"] == "ratio" for tree in model for node in tree["nodes"])
+    print(f"{ratios} ratio nodes in {len(model)} trees", file=sys.stderr)
+
+    header = (f"generated by dv/scripts/train_model.py --seed {args.seed} --trees {args.trees} "
+              f"--samples {args.samples} --rate {args.rate:g} --learning-rate {args.learning_rate:g}")
+    write_apb(ROOT / args.apb, header, base, model, threshold)
+    write_json(ROOT / args.json, header, base, model, threshold)
+
+
+if __name__ == "__main__":
+    main()
