@@ -1,0 +1,126 @@
+// ============================================================================
+// cm_rel_checker.sv : release queue and strobe assertions for cm_rel
+// ============================================================================
+
+module cm_rel_checker
+  import cm_pkg::*;
+#(
+    parameter int unsigned NUM_CHAN = NUM_CHANNELS
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic [ STAMP_W-1:0]              time_rel_cycle_i,
+    input logic [NUM_CHAN-1:0]              queue_push,
+    input logic [NUM_CHAN-1:0]              queue_ready,
+    input logic [NUM_CHAN-1:0]              queue_pop,
+    input logic [NUM_CHAN-1:0]              queue_head_valid,
+    input logic [NUM_CHAN-1:0][STAMP_W+1:0] queue_head,
+    input logic [ STAMP_W-1:0]              release_time,
+    input logic [NUM_CHAN-1:0]              rel_out_neutron_o,
+    input logic [NUM_CHAN-1:0]              rel_out_gamma_o,
+    input logic [NUM_CHAN-1:0]              rel_out_pileup_o,
+    input logic [NUM_CHAN-1:0]              rel_out_saturated_o,
+    input logic                             rel_regs_late_o
+);
+
+  localparam logic [STAMP_W-1:0] HALF = STAMP_W'(1 << (STAMP_W - 1));
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // The reset is sampled on the clock here on purpose, to see that no strobe
+  // is driven while it is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  assert_no_strobe_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |->
+    !(|{rel_out_neutron_o, rel_out_gamma_o, rel_out_pileup_o, rel_out_saturated_o}));
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Never late
+  // ==========================================================================
+  assert_never_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_regs_late_o);
+
+  // ==========================================================================
+  // Per-channel queues and strobes
+  // ==========================================================================
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
+    logic [STAMP_W-1:0] head_time;
+    logic [STAMP_W-1:0] tail_time_q;
+    logic [STAMP_W-1:0] head_lead;
+    logic [STAMP_W-1:0] push_step;
+    logic [        3:0] strobes;
+
+    assign head_time = queue_head[ch][STAMP_W+1:2];
+    assign head_lead = head_time - time_rel_cycle_i - STAMP_W'(1);
+    assign push_step = release_time - tail_time_q;
+    assign strobes = {
+      rel_out_saturated_o[ch], rel_out_pileup_o[ch], rel_out_neutron_o[ch], rel_out_gamma_o[ch]
+    };
+
+    logic [STAMP_W-1:0] pop_time_q;
+    logic               pop_q;
+
+    always_ff @(posedge clk_i) begin
+      if (queue_push[ch]) begin
+        tail_time_q <= release_time;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pop_q <= 1'b0;
+      end else begin
+        pop_q <= queue_pop[ch];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (queue_pop[ch]) begin
+        pop_time_q <= head_time;
+      end
+    end
+
+    assert_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push[ch] |-> queue_ready[ch]);
+
+    assert_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_push[ch] && queue_head_valid[ch] |-> push_step != '0 && push_step < HALF);
+
+    assert_head_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_head_valid[ch] |-> head_lead < HALF);
+
+    assert_strobe_one_hot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(strobes));
+
+    assert_strobe_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_q |-> |strobes && time_rel_cycle_i == pop_time_q);
+
+    assert_strobe_from_pop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) |strobes |-> pop_q);
+  end
+
+endmodule
+
+bind cm_rel cm_rel_checker #(
+    .NUM_CHAN(NUM_CHAN)
+) u_cm_rel_checker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .time_rel_cycle_i   (time_rel_cycle_i),
+    .queue_push         (queue_push),
+    .queue_ready        (queue_ready),
+    .queue_pop          (queue_pop),
+    .queue_head_valid   (queue_head_valid),
+    .queue_head         (queue_head),
+    .release_time       (release_time),
+    .rel_out_neutron_o  (rel_out_neutron_o),
+    .rel_out_gamma_o    (rel_out_gamma_o),
+    .rel_out_pileup_o   (rel_out_pileup_o),
+    .rel_out_saturated_o(rel_out_saturated_o),
+    .rel_regs_late_o    (rel_regs_late_o)
+);
