@@ -4,3 +4,4 @@ dv/checkers/cm_fab_checker.sv
 dv/checkers/cm_dma_checker.sv
 dv/checkers/cm_dma_ring_checker.sv
 dv/checkers/cm_rel_checker.sv
+dv/checkers/cm_arb_checker.sv
