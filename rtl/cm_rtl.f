@@ -15,3 +15,4 @@ rtl/cm_top.sv
 rtl/cm_dma_ring.sv
 rtl/cm_dma_axi.sv
 rtl/cm_dma_format.sv
+rtl/cm_tree_level.sv

@@ -5,3 +5,4 @@ dv/checkers/cm_dma_checker.sv
 dv/checkers/cm_dma_ring_checker.sv
 dv/checkers/cm_rel_checker.sv
 dv/checkers/cm_arb_checker.sv
+dv/checkers/cm_tree_checker.sv

@@ -1,0 +1,103 @@
+// ============================================================================
+// cm_tree_checker.sv : decision timing and order assertions for cm_tree
+// ============================================================================
+
+module cm_tree_checker
+  import cm_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 issue_valid,
+    input logic                 issue_last,
+    input logic [CHANNEL_W-1:0] issue_channel,
+    input logic [    SEQ_W-1:0] issue_seq,
+    input logic [  STAMP_W-1:0] issue_stamp,
+    input logic                 model_valid,
+    input logic                 model_ready,
+    input logic                 decision_valid,
+    input logic [CHANNEL_W-1:0] decision_channel,
+    input logic [    SEQ_W-1:0] decision_seq,
+    input logic [  STAMP_W-1:0] decision_stamp,
+    input logic                 busy
+);
+
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0]     seq;
+    logic [STAMP_W-1:0]   stamp;
+  } tag_t;
+
+  // ==========================================================================
+  // Expected decisions, one per last tree, ENGINE_DEPTH edges later
+  // ==========================================================================
+  logic [ENGINE_DEPTH-1:0] expect_valid_q;
+  tag_t [ENGINE_DEPTH-1:0] expect_tag_q;
+  tag_t                    issue_tag;
+  tag_t                    decision_tag;
+
+  assign issue_tag    = '{channel: issue_channel, seq: issue_seq, stamp: issue_stamp};
+  assign decision_tag = '{channel: decision_channel, seq: decision_seq, stamp: decision_stamp};
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // The reset is sampled on the clock here on purpose, to see that no
+  // decision is presented while it is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  assert_no_decision_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !decision_valid);
+  /* verilator lint_on SYNCASYNCNET */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= '0;
+    end else begin
+      expect_valid_q <= {expect_valid_q[ENGINE_DEPTH-2:0], issue_valid && issue_last};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    expect_tag_q <= {expect_tag_q[ENGINE_DEPTH-2:0], issue_tag};
+  end
+
+  assert_decision_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(decision_valid));
+
+  assert_decision_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_valid == expect_valid_q[ENGINE_DEPTH-1]);
+
+  assert_decision_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_valid |-> decision_tag == expect_tag_q[ENGINE_DEPTH-1]);
+
+  assert_busy_with_trees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |expect_valid_q |-> busy);
+
+  // ==========================================================================
+  // Model window
+  // ==========================================================================
+  assert_model_only_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_valid |-> !busy && !issue_valid);
+
+  assert_model_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_valid |-> ##3 model_ready);
+
+endmodule
+
+bind cm_tree cm_tree_checker u_cm_tree_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .issue_valid     (arb_tree_issue_i.valid),
+    .issue_last      (arb_tree_issue_i.last),
+    .issue_channel   (arb_tree_issue_i.pulse.channel),
+    .issue_seq       (arb_tree_issue_i.pulse.seq),
+    .issue_stamp     (arb_tree_issue_i.pulse.stamp),
+    .model_valid     (regs_tree_model_i.valid),
+    .model_ready     (tree_regs_model_ready_o),
+    .decision_valid  (tree_all_decision_o.valid),
+    .decision_channel(tree_all_decision_o.pulse.channel),
+    .decision_seq    (tree_all_decision_o.pulse.seq),
+    .decision_stamp  (tree_all_decision_o.pulse.stamp),
+    .busy            (tree_regs_busy_o)
+);

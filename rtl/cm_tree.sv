@@ -1,0 +1,352 @@
+// ============================================================================
+// cm_tree.sv : tree engine, six levels, leaf sum and class
+// ============================================================================
+
+module cm_tree
+  import cm_pkg::*;
+#(
+    parameter int unsigned NUM_CHAN = NUM_CHANNELS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input tree_issue_t                  arb_tree_issue_i,
+    input global_cfg_t                  regs_tree_global_i,
+    input channel_cfg_t  [NUM_CHAN-1:0] regs_tree_channel_i,
+    input model_access_t                regs_tree_model_i,
+
+    output logic                       tree_regs_model_ready_o,
+    output logic      [APB_DATA_W-1:0] tree_regs_model_rdata_o,
+    output decision_t                  tree_all_decision_o,
+    output logic                       tree_regs_busy_o
+);
+
+  localparam int unsigned CHAN_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
+  localparam int unsigned PATH_W = TREE_DEPTH - 1;
+  localparam int unsigned LEAF_ADDR_W = TREE_W + PATH_W;
+  localparam int unsigned LEAF_DEPTH = MAX_TREES << PATH_W;
+  localparam int unsigned BANK_W = 3;
+  localparam int unsigned NODE_WORDS = (1 << TREE_DEPTH) - 1;
+
+  // Model window banks: one per level, then the leaf pairs
+  localparam logic [BANK_W-1:0] BANK_LEAF = BANK_W'(TREE_DEPTH);
+  localparam logic [BANK_W-1:0] BANK_NONE = BANK_W'(TREE_DEPTH + 1);
+
+  // ==========================================================================
+  // Model window
+  // ==========================================================================
+  logic [       6:0] word_plus_one;
+  logic [BANK_W-1:0] request_bank;
+  logic [PATH_W-1:0] request_path;
+
+  assign word_plus_one = regs_tree_model_i.word + 7'd1;
+
+  // Node word h sits at level floor(log2(h + 1)), path h + 1 - 2^level
+  always_comb begin
+    request_bank = BANK_NONE;
+    request_path = '0;
+    if (regs_tree_model_i.word < 7'(NODE_WORDS)) begin
+      for (int level = 0; level < TREE_DEPTH; level++) begin
+        if (word_plus_one[level]) begin
+          request_bank = BANK_W'(level);
+          request_path = PATH_W'(word_plus_one & ((7'd1 << level) - 7'd1));
+        end
+      end
+    end else if (regs_tree_model_i.word[6:PATH_W] == 2'b10) begin
+      request_bank = BANK_LEAF;
+      request_path = regs_tree_model_i.word[PATH_W-1:0];
+    end
+  end
+
+  logic                  model_valid_q;
+  logic                  model_write_q;
+  logic [    BANK_W-1:0] model_bank_q;
+  logic [    TREE_W-1:0] model_tree_q;
+  logic [    PATH_W-1:0] model_path_q;
+  logic [APB_DATA_W-1:0] model_wdata_q;
+  logic                  model_read_valid_q;
+  logic [    BANK_W-1:0] model_read_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_valid_q      <= 1'b0;
+      model_read_valid_q <= 1'b0;
+    end else begin
+      model_valid_q      <= regs_tree_model_i.valid;
+      model_read_valid_q <= model_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (regs_tree_model_i.valid) begin
+      model_write_q <= regs_tree_model_i.write;
+      model_bank_q  <= request_bank;
+      model_tree_q  <= regs_tree_model_i.tree;
+      model_path_q  <= request_path;
+      model_wdata_q <= regs_tree_model_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (model_valid_q) begin
+      model_read_bank_q <= model_bank_q;
+    end
+  end
+
+  // ==========================================================================
+  // Issue register, stage a of level 0
+  // ==========================================================================
+  logic        issue_valid_q;
+  tree_issue_t issue_q;
+  tree_issue_t issue_tree;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= arb_tree_issue_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_q <= arb_tree_issue_i;
+  end
+
+  always_comb begin
+    issue_tree       = issue_q;
+    issue_tree.valid = issue_valid_q;
+  end
+
+  // ==========================================================================
+  // Levels
+  // ==========================================================================
+  tree_issue_t [  TREE_DEPTH:0]                 level_tree;
+  logic        [  TREE_DEPTH:0][TREE_DEPTH-1:0] level_path;
+  logic        [TREE_DEPTH-1:0]                 level_busy;
+  logic        [TREE_DEPTH-1:0][    NODE_W-1:0] level_rdata;
+
+  assign level_tree[0] = issue_tree;
+  assign level_path[0] = '0;
+
+  for (genvar level = 0; level < TREE_DEPTH; level++) begin : g_level
+    logic [TREE_W+level-1:0] model_addr;
+
+    if (level == 0) begin : g_root
+      assign model_addr = model_tree_q;
+    end else begin : g_node
+      assign model_addr = {model_tree_q, model_path_q[level-1:0]};
+    end
+
+    cm_tree_level #(
+        .LEVEL(level)
+    ) u_level (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .stage_a_tree_i(level_tree[level]),
+        .stage_a_path_i(level_path[level]),
+        .stage_d_tree_o(level_tree[level+1]),
+        .stage_d_path_o(level_path[level+1]),
+        .level_busy_o  (level_busy[level]),
+        .model_enable_i(model_valid_q && model_bank_q == BANK_W'(level)),
+        .model_write_i (model_write_q),
+        .model_addr_i  (model_addr),
+        .model_wdata_i (model_wdata_q[NODE_W-1:0]),
+        .model_rdata_o (level_rdata[level])
+    );
+  end
+
+  // ==========================================================================
+  // Leaf pairs, read with level 5 and delayed to its stage d
+  // ==========================================================================
+  logic                   leaf_read;
+  logic                   leaf_model_enable;
+  logic [LEAF_ADDR_W-1:0] leaf_engine_addr;
+  logic [LEAF_PAIR_W-1:0] leaf_pair;
+  logic [LEAF_PAIR_W-1:0] leaf_pair_b_q;
+  logic [LEAF_PAIR_W-1:0] leaf_pair_c_q;
+  logic [LEAF_PAIR_W-1:0] leaf_pair_d_q;
+
+  assign leaf_read         = level_tree[TREE_DEPTH-1].valid;
+  assign leaf_model_enable = model_valid_q && model_bank_q == BANK_LEAF;
+  assign leaf_engine_addr  = {level_tree[TREE_DEPTH-1].tree, level_path[TREE_DEPTH-1][PATH_W-1:0]};
+
+  cm_ram_1rw #(
+      .DEPTH(LEAF_DEPTH),
+      .WIDTH(LEAF_PAIR_W)
+  ) u_leaves (
+      .clk_i   (clk_i),
+      .enable_i(leaf_model_enable || leaf_read),
+      .write_i (leaf_model_enable && model_write_q),
+      .addr_i  (leaf_model_enable ? {model_tree_q, model_path_q} : leaf_engine_addr),
+      .wdata_i (model_wdata_q[LEAF_PAIR_W-1:0]),
+      .rdata_o (leaf_pair)
+  );
+
+  always_ff @(posedge clk_i) begin
+    leaf_pair_b_q <= leaf_pair;
+    leaf_pair_c_q <= leaf_pair_b_q;
+    leaf_pair_d_q <= leaf_pair_c_q;
+  end
+
+  // ==========================================================================
+  // Model read data
+  // ==========================================================================
+  logic                  model_ready_q;
+  logic [APB_DATA_W-1:0] model_rdata;
+  logic [APB_DATA_W-1:0] model_rdata_q;
+
+  always_comb begin
+    model_rdata = '0;
+    if (model_read_bank_q == BANK_LEAF) begin
+      model_rdata = APB_DATA_W'(leaf_pair);
+    end else if (model_read_bank_q < BANK_LEAF) begin
+      model_rdata = APB_DATA_W'(level_rdata[model_read_bank_q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_ready_q <= 1'b0;
+    end else begin
+      model_ready_q <= model_read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (model_read_valid_q) begin
+      model_rdata_q <= model_rdata;
+    end
+  end
+
+  assign tree_regs_model_ready_o = model_ready_q;
+  assign tree_regs_model_rdata_o = model_rdata_q;
+
+  // ==========================================================================
+  // Leaf sum
+  // ==========================================================================
+  typedef struct packed {
+    logic   last;
+    pulse_t pulse;
+  } tail_context_t;
+
+  tree_issue_t                 leaf_done;
+  logic signed   [ LEAF_W-1:0] leaf;
+  logic signed   [SCORE_W-1:0] score_start;
+  logic signed   [SCORE_W-1:0] score_next;
+  logic                        sum_valid_q;
+  tail_context_t               sum_context_q;
+  logic signed   [SCORE_W-1:0] sum_score_q;
+
+  assign leaf_done = level_tree[TREE_DEPTH];
+  assign leaf        = level_path[TREE_DEPTH][0] ? leaf_pair_d_q[LEAF_PAIR_W-1:LEAF_W] :
+                                                   leaf_pair_d_q[LEAF_W-1:0];
+  assign score_start = leaf_done.first ? SCORE_W'(regs_tree_global_i.base_score) : sum_score_q;
+  assign score_next = score_start + SCORE_W'(leaf);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= leaf_done.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_context_q <= '{last: leaf_done.last, pulse: leaf_done.pulse};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (leaf_done.valid) begin
+      sum_score_q <= score_next;
+    end
+  end
+
+  // ==========================================================================
+  // Class decision
+  // ==========================================================================
+  // The compare has a stage of its own, which also brings the engine depth to
+  // exactly ENGINE_DEPTH edges after the last tree.
+  logic signed [SCORE_W-1:0] score_threshold;
+  logic                      compare_valid_q;
+  pulse_t                    compare_pulse_q;
+  logic signed [SCORE_W-1:0] compare_score_q;
+  logic                      compare_neutron_q;
+
+  assign score_threshold =
+      regs_tree_channel_i[CHAN_W'(sum_context_q.pulse.channel)].score_threshold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q <= 1'b0;
+    end else begin
+      compare_valid_q <= sum_valid_q && sum_context_q.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    compare_pulse_q   <= sum_context_q.pulse;
+    compare_score_q   <= sum_score_q;
+    compare_neutron_q <= sum_score_q >= score_threshold;
+  end
+
+  feature_t flags;
+  class_e   class_id;
+
+  assign flags = compare_pulse_q.features[FEAT_FLAGS];
+
+  always_comb begin
+    if (flags[FLAG_SATURATED]) begin
+      class_id = CLASS_SATURATED;
+    end else if (flags[FLAG_PILEUP]) begin
+      class_id = CLASS_PILEUP;
+    end else if (compare_neutron_q) begin
+      class_id = CLASS_NEUTRON;
+    end else begin
+      class_id = CLASS_GAMMA;
+    end
+  end
+
+  logic      decision_valid_q;
+  decision_t decision_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_valid_q <= 1'b0;
+    end else begin
+      decision_valid_q <= compare_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compare_valid_q) begin
+      decision_q <= '{
+          valid: 1'b1,
+          class_id: class_id,
+          score: compare_score_q,
+          pulse: compare_pulse_q
+      };
+    end
+  end
+
+  always_comb begin
+    tree_all_decision_o       = decision_q;
+    tree_all_decision_o.valid = decision_valid_q;
+  end
+
+  assign tree_regs_busy_o = issue_valid_q || |level_busy || sum_valid_q || compare_valid_q ||
+                            decision_valid_q;
+
+  // ==========================================================================
+  // Fields not used here
+  // ==========================================================================
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    regs_tree_channel_i,
+    regs_tree_global_i,
+    issue_q.valid,
+    decision_q.valid,
+    leaf_done.tree,
+    level_path[TREE_DEPTH][TREE_DEPTH-1:1]
+  };
+
+endmodule
