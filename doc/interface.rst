@@ -298,9 +298,10 @@ sample n of the run, in state:
    * - DEAD
      - Frozen. If y[n] < REARM, the attempt flag is set. Else, if
        y[n] >= THR and the attempt flag is set, the attempt is a dead-time
-       loss, counted in CH_LOSSES, and the attempt flag is cleared. Sample
-       n_t + DT - 1 is the last DEAD sample, and the sample after it is ARMED
-       when the attempt flag is set, else WAIT_REARM.
+       loss, counted in CH_LOSSES when RUN applies to n, and the attempt flag
+       is cleared. Sample n_t + DT - 1 is the last DEAD sample, and the
+       sample after it is ARMED when the attempt flag (after that sample's own
+       update) is set, else WAIT_REARM.
    * - WAIT_REARM
      - Frozen. If y[n] < REARM, the next sample is ARMED.
 
@@ -738,7 +739,10 @@ Every hit counts exactly, including back-to-back hits on one bin. The
 histogram accepts at most one hit every second cycle, and its queue holds
 four. Writing HIST_CTRL.CLEAR = 1 starts a sweep of 4,096 cycles that sets
 every bin to 0. A sweep also runs after every reset. Hits that arrive during a
-sweep are dropped and counted in HIST_DROPS. STATUS.HIST_CLEARING is set
+sweep are dropped and counted in HIST_DROPS. The sweep after reset ends by
+edge 4,200, and a sweep started by a write at edge x ends by edge x + 4,200.
+Tests must not send hits in the 200 edges around a sweep's start or end,
+whose outcome is not specified. STATUS.HIST_CLEARING is set
 while a sweep runs. Bins are read through the histogram window.
 
 14 Registers
@@ -761,7 +765,12 @@ transfer returns PSLVERR, and changes nothing, in these cases:
   the model window while STATUS.IDLE is clear,
 - the refusals stated for CTRL, LATENCY and RING_CTRL.
 
-A write to a counter clears it, whatever the data. Writes of LATENCY and CTRL
+A write that completes at edge x takes effect from edge x + 1, except where a
+section states its own timing (CTRL.RUN in 5.1). Range checks apply to the
+value after the strobed bytes are merged, and the idle-only rule applies
+whatever the strobes. A transfer to an address that is not 4-byte aligned
+returns PSLVERR. A write to a counter clears it, whatever the data. Writes of
+LATENCY and CTRL
 wait while the L_min computation runs (STATUS.CALC_BUSY), which takes at most
 40 cycles after a write that changes T, a gate or an enable. Access columns
 below use RW, RO, W1C and idle (RW, accepted only while STATUS.IDLE is set).
@@ -983,12 +992,12 @@ the waveform ring.
      - RING_RPTR
      - RW
      - 0
-     - read pointer, below RING_SIZE
+     - read pointer, 8-byte aligned, refused at or above RING_SIZE
    * - +0x18
      - RING_WMARK
      - RW
      - 0
-     - watermark in bytes, 0 disables
+     - 31:0 watermark in bytes, 0 disables
    * - +0x1C
      - RING_DROPS
      - counter
@@ -996,7 +1005,7 @@ the waveform ring.
      - entries dropped
 
 RING_BASE and RING_SIZE are refused while the ring is enabled or draining.
-RING_CTRL.ENABLE = 1 is refused while RING_SIZE is below 64.
+A RING_SIZE below 64 is accepted, and RING_CTRL.ENABLE = 1 is then refused.
 
 14.5 Channel registers
 ----------------------
@@ -1116,7 +1125,8 @@ at most two cycles.
      - Raised when
    * - 0
      - CFG_ERROR
-     - an idle-only write is refused because the block is not idle
+     - an idle-only write (the model window included) is refused because the
+       block is not idle. A refused CTRL.RUN = 1 does not raise it.
    * - 1
      - OVERRUN
      - an overrun is counted on any channel
