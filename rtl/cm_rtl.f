@@ -16,3 +16,8 @@ rtl/cm_dma_ring.sv
 rtl/cm_dma_axi.sv
 rtl/cm_dma_format.sv
 rtl/cm_tree_level.sv
+rtl/cm_regs_counter.sv
+rtl/cm_regs_channel.sv
+rtl/cm_regs_ring.sv
+rtl/cm_regs_calc.sv
+rtl/cm_regs_apb.sv

@@ -6,3 +6,4 @@ dv/checkers/cm_dma_ring_checker.sv
 dv/checkers/cm_rel_checker.sv
 dv/checkers/cm_arb_checker.sv
 dv/checkers/cm_tree_checker.sv
+dv/checkers/cm_regs_checker.sv
