@@ -7,3 +7,4 @@ dv/checkers/cm_rel_checker.sv
 dv/checkers/cm_arb_checker.sv
 dv/checkers/cm_tree_checker.sv
 dv/checkers/cm_regs_checker.sv
+dv/checkers/cm_adc_checker.sv
