@@ -1,0 +1,228 @@
+// ============================================================================
+// cm_front_checker.sv : trigger, gate and baseline assertions for cm_front
+// ============================================================================
+
+module cm_front_checker
+  import cm_pkg::*;
+(
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input pair_sample_t                                 adc_front_sample_i,
+    input logic                                         run_i,
+    input channel_cfg_t [         1:0]                  regs_front_channel_i,
+    input logic         [         1:0][DEAD_TIME_W-1:0] regs_front_dead_time_i,
+    input trigger_t                                     front_feat_trigger_o,
+    input gate_end_t                                    front_feat_gate_end_o,
+    input logic         [         1:0]                  front_regs_trigger_o,
+    input logic         [         1:0]                  front_regs_loss_o,
+    input logic                                         front_regs_busy_o,
+    input logic                                         update_i,
+    input logic                                         update_odd_i,
+    input logic                                         seed_i,
+    input logic                                         trigger_i,
+    input logic                                         armed_i,
+    input logic signed  [SIGNED_W-1:0]                  level_i,
+    input logic signed  [SIGNED_W-1:0]                  slope_i,
+    input logic signed  [BASELINE_W:0]                  error_i,
+    input logic         [         1:0][ BASELINE_W-1:0] baseline_i,
+    input logic         [         1:0][       TS_W-1:0] pulse_timestamp_i,
+    input logic         [         1:0]                  peak_open_i,
+    input logic         [         1:0]                  gate_open_i
+);
+
+  // Only a few fields of the stream, the events and the configuration are checked
+  logic unused_fields;
+  assign unused_fields = ^{adc_front_sample_i, front_feat_trigger_o, front_feat_gate_end_o,
+                           regs_front_channel_i};
+
+  // Trigger sample to trigger event, at the longest peak window
+  localparam int unsigned EVENT_BOUND = 2 * PEAK_WIN_MAX + 4;
+  localparam int unsigned SINCE_W = DEAD_TIME_W + 2;
+
+  // The properties sample rst_ni through disable iff, while the counters
+  // below reset on it asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ==========================================================================
+  // Stream and configuration
+  // ==========================================================================
+  assert_pair_alternates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adc_front_sample_i.valid && $past(
+      adc_front_sample_i.valid
+  ) |-> adc_front_sample_i.odd != $past(
+      adc_front_sample_i.odd
+  ));
+
+  assert_count_pulses_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {front_regs_trigger_o, front_regs_loss_o}
+  ));
+
+  assert_events_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        front_feat_trigger_o.valid,
+        front_feat_gate_end_o.valid,
+        front_regs_trigger_o,
+        front_regs_loss_o,
+        front_regs_busy_o
+      }
+  ));
+
+  // ==========================================================================
+  // Trigger rules
+  // ==========================================================================
+  assert_trigger_only_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_i && trigger_i |-> armed_i);
+
+  // At the seed the tracker, the tap and the derivative all read the seed
+  assert_seed_is_flat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    update_i && seed_i |-> level_i == '0 && slope_i == '0 && error_i == '0);
+
+  assert_busy_covers_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (|peak_open_i) || (|gate_open_i) |-> front_regs_busy_o);
+
+  // ==========================================================================
+  // Per-channel pulse order
+  // ==========================================================================
+  for (genvar ch = 0; ch < 2; ch++) begin : g_channel
+    localparam logic Odd = ch[0];
+
+    logic               event_trigger;
+    logic               event_gate_end;
+    logic               gate_pending_q;
+    logic [SINCE_W-1:0] since_trigger_q;
+    logic               seen_trigger_q;
+    logic [        5:0] event_wait_q;
+    logic               event_pending_q;
+
+    assign event_trigger  = front_feat_trigger_o.valid && front_feat_trigger_o.odd == Odd;
+    assign event_gate_end = front_feat_gate_end_o.valid && front_feat_gate_end_o.odd == Odd;
+
+    // The gate rules and the dead-time floor are what keep one pulse per
+    // channel in flight, so they are checked wherever the channel runs
+    assert_gate_rules :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_i && regs_front_channel_i[ch].enable |->
+      regs_front_channel_i[ch].pre_trigger <= 5'(PRE_MAX) && regs_front_channel_i[ch].peak_window >= 5'd1 &&
+      regs_front_channel_i[ch].peak_window <= 5'(PEAK_WIN_MAX) && regs_front_channel_i[ch].deriv_lag >= 4'd1 &&
+      regs_front_channel_i[ch].deriv_lag <= 4'(LAG_MAX) &&
+      GATE_W'(regs_front_channel_i[ch].pre_trigger) + GATE_W'(regs_front_channel_i[ch].peak_window) <= regs_front_channel_i[ch].long_len &&
+      regs_front_dead_time_i[ch] >= DEAD_TIME_W'(regs_front_channel_i[ch].long_len));
+
+    // Samples of this channel since its last trigger
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        since_trigger_q <= '0;
+        seen_trigger_q  <= 1'b0;
+      end else if (update_i && update_odd_i == Odd) begin
+        if (seed_i) begin
+          seen_trigger_q <= 1'b0;
+        end else if (trigger_i) begin
+          since_trigger_q <= SINCE_W'(1);
+          seen_trigger_q  <= 1'b1;
+        end else if (since_trigger_q != '1) begin
+          since_trigger_q <= since_trigger_q + SINCE_W'(1);
+        end
+      end
+    end
+
+    assert_dead_time_spacing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_i && update_odd_i == Odd && trigger_i && seen_trigger_q |->
+      since_trigger_q >= SINCE_W'(regs_front_dead_time_i[ch]));
+
+    // Each trigger event is followed by its gate end before the next one
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gate_pending_q <= 1'b0;
+      end else if (event_trigger || event_gate_end) begin
+        gate_pending_q <= event_trigger && !event_gate_end;
+      end
+    end
+
+    assert_trigger_after_gate_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) event_trigger |-> !gate_pending_q);
+
+    assert_gate_end_after_trigger :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_gate_end |-> gate_pending_q || event_trigger);
+
+    // A counted trigger gives its event within the peak window and a margin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        event_pending_q <= 1'b0;
+        event_wait_q    <= '0;
+      end else if (front_regs_trigger_o[ch]) begin
+        event_pending_q <= 1'b1;
+        event_wait_q    <= '0;
+      end else if (event_trigger) begin
+        event_pending_q <= 1'b0;
+      end else if (event_pending_q) begin
+        event_wait_q <= event_wait_q + 6'd1;
+      end
+    end
+
+    assert_event_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_pending_q |-> event_wait_q <= 6'(EVENT_BOUND));
+
+    assert_event_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) event_trigger |-> event_pending_q);
+
+    // The trigger sample itself is in the peak window
+    assert_peak_reaches_threshold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_trigger |-> front_feat_trigger_o.peak >= $signed(
+        {1'b0, regs_front_channel_i[ch].trig_threshold}
+    ));
+
+    // A pulse never moves its own baseline
+    assert_baseline_frozen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        peak_open_i[ch] || gate_open_i[ch]
+    ) |-> baseline_i[ch] == $past(
+        baseline_i[ch]
+    ));
+
+    // The trigger time is captured on armed samples only, so it must hold
+    // from the trigger to the event
+    assert_time_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        peak_open_i[ch]
+    ) |-> pulse_timestamp_i[ch] == $past(
+        pulse_timestamp_i[ch]
+    ));
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind cm_front cm_front_checker u_cm_front_checker (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .adc_front_sample_i    (adc_front_sample_i),
+    .run_i                 (regs_front_global_i.run),
+    .regs_front_channel_i  (regs_front_channel_i),
+    .regs_front_dead_time_i(regs_front_dead_time_i),
+    .front_feat_trigger_o  (front_feat_trigger_o),
+    .front_feat_gate_end_o (front_feat_gate_end_o),
+    .front_regs_trigger_o  (front_regs_trigger_o),
+    .front_regs_loss_o     (front_regs_loss_o),
+    .front_regs_busy_o     (front_regs_busy_o),
+    .update_i              (update2),
+    .update_odd_i          (ch2),
+    .seed_i                (seed2_q),
+    .trigger_i             (trigger),
+    .armed_i               (state_cur == STATE_ARMED),
+    .level_i               (stage2_q.level),
+    .slope_i               (stage2_q.slope),
+    .error_i               (stage2_q.error),
+    .baseline_i            (baseline_q),
+    .pulse_timestamp_i     (pulse_timestamp_q),
+    .peak_open_i           (peak_open_q),
+    .gate_open_i           (gate_open_q)
+);
