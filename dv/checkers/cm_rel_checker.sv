@@ -28,11 +28,12 @@ module cm_rel_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // The reset is sampled on the clock here on purpose, to see that no strobe
-  // is driven while it is asserted
+  // The reset is sampled on the clock here on purpose, to see that no strobe is driven
+  // while it is asserted. The first edge of a reset is skipped, since flops
+  // reset by a low level at power-up settle only there.
   /* verilator lint_off SYNCASYNCNET */
   assert_no_strobe_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |->
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni ##1 !rst_ni |->
     !(|{rel_out_neutron_o, rel_out_gamma_o, rel_out_pileup_o, rel_out_saturated_o}));
   /* verilator lint_on SYNCASYNCNET */
 
