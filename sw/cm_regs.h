@@ -1,0 +1,290 @@
+/* ============================================================================
+ * cm_regs.h : Comrie-PSD register offsets, fields and windows
+ * ============================================================================ */
+
+#ifndef CM_REGS_H
+#define CM_REGS_H
+
+/* Offsets are byte addresses on the APB port. A field is read with
+ * (value & NAME_MASK) >> NAME_SHIFT. */
+
+/* ============================================================================
+ * Global registers
+ * ============================================================================ */
+#define CM_ID                      0x0000u
+#define CM_VERSION                 0x0004u
+#define CM_CTRL                    0x0008u
+#define CM_STATUS                  0x000Cu
+#define CM_LATENCY                 0x0010u
+#define CM_LATENCY_MIN             0x0014u
+#define CM_MODEL                   0x0018u
+#define CM_BASE_SCORE              0x001Cu
+#define CM_SYNC_LO                 0x0020u
+#define CM_SYNC_HI                 0x0024u
+#define CM_TS_LO                   0x0028u
+#define CM_TS_HI                   0x002Cu
+#define CM_IRQ_STATUS              0x0030u
+#define CM_IRQ_ENABLE              0x0034u
+#define CM_ENGINE_BUSY             0x0038u
+#define CM_ENGINE_CYCLES           0x003Cu
+#define CM_WAIT_MAX                0x0040u
+#define CM_LATE_COUNT              0x0044u
+#define CM_FAB_DROP_EVENT          0x0048u
+#define CM_FAB_DROP_WAVE           0x004Cu
+#define CM_FAB_DROP_HIST           0x0050u
+#define CM_HIST_CTRL               0x0054u
+#define CM_HIST_SCORE              0x0058u
+#define CM_HIST_ENERGY             0x005Cu
+#define CM_HIST_DROPS              0x0060u
+
+#define CM_ID_VALUE                0x43505344u
+#define CM_VERSION_VALUE           0x00010000u
+
+#define CM_CTRL_RUN_SHIFT          0
+#define CM_CTRL_RUN_MASK           0x00000001u
+
+#define CM_STATUS_IDLE_SHIFT          0
+#define CM_STATUS_IDLE_MASK           0x00000001u
+#define CM_STATUS_RUN_SHIFT           1
+#define CM_STATUS_RUN_MASK            0x00000002u
+#define CM_STATUS_CALC_BUSY_SHIFT     2
+#define CM_STATUS_CALC_BUSY_MASK      0x00000004u
+#define CM_STATUS_EVENT_STOPPED_SHIFT 4
+#define CM_STATUS_EVENT_STOPPED_MASK  0x00000010u
+#define CM_STATUS_WAVE_STOPPED_SHIFT  5
+#define CM_STATUS_WAVE_STOPPED_MASK   0x00000020u
+#define CM_STATUS_HIST_CLEARING_SHIFT 6
+#define CM_STATUS_HIST_CLEARING_MASK  0x00000040u
+
+#define CM_LATENCY_L_SHIFT         0
+#define CM_LATENCY_L_MASK          0x00000FFFu
+#define CM_LATENCY_RESET           1024u
+#define CM_LATENCY_MIN_SHIFT       0
+#define CM_LATENCY_MIN_MASK        0x00001FFFu
+
+#define CM_MODEL_T_SHIFT           0
+#define CM_MODEL_T_MASK            0x0000007Fu
+#define CM_MODEL_T_MAX             64u
+
+#define CM_BASE_SCORE_SHIFT        0
+#define CM_BASE_SCORE_MASK         0x0000FFFFu
+
+#define CM_SYNC_HI_SHIFT           0
+#define CM_SYNC_HI_MASK            0x0000FFFFu
+#define CM_TS_HI_SHIFT             0
+#define CM_TS_HI_MASK              0x0000FFFFu
+
+#define CM_WAIT_MAX_SHIFT          0
+#define CM_WAIT_MAX_MASK           0x0000FFFFu
+
+#define CM_HIST_CTRL_CLEAR_SHIFT   0
+#define CM_HIST_CTRL_CLEAR_MASK    0x00000001u
+
+#define CM_HIST_SCORE_OFFSET_SHIFT  0
+#define CM_HIST_SCORE_OFFSET_MASK   0x00FFFFFFu
+#define CM_HIST_SCORE_SHIFT_SHIFT   24
+#define CM_HIST_SCORE_SHIFT_MASK    0x1F000000u
+#define CM_HIST_ENERGY_OFFSET_SHIFT 0
+#define CM_HIST_ENERGY_OFFSET_MASK  0x001FFFFFu
+#define CM_HIST_ENERGY_SHIFT_SHIFT  24
+#define CM_HIST_ENERGY_SHIFT_MASK   0x1F000000u
+
+/* ============================================================================
+ * Interrupt causes (IRQ_STATUS and IRQ_ENABLE)
+ * ============================================================================ */
+#define CM_IRQ_CFG_ERROR           0
+#define CM_IRQ_OVERRUN             1
+#define CM_IRQ_UNDERRUN            2
+#define CM_IRQ_LATE                3
+#define CM_IRQ_EVENT_WATERMARK     4
+#define CM_IRQ_EVENT_ERROR         5
+#define CM_IRQ_EVENT_DROP          6
+#define CM_IRQ_WAVE_WATERMARK      7
+#define CM_IRQ_WAVE_ERROR          8
+#define CM_IRQ_WAVE_DROP           9
+#define CM_IRQ_FAB_DROP            10
+#define CM_IRQ_HIST_DROP           11
+#define CM_IRQ_LOSS                12
+#define CM_IRQ_COUNT               13
+#define CM_IRQ_BIT(cause)          (1u << (cause))
+#define CM_IRQ_ALL_MASK            0x00001FFFu
+
+/* ============================================================================
+ * Ring registers
+ * ============================================================================ */
+#define CM_EVENT_RING              0x0100u
+#define CM_WAVE_RING               0x0140u
+
+#define CM_RING_CTRL               0x00u
+#define CM_RING_STATUS             0x04u
+#define CM_RING_BASE               0x08u
+#define CM_RING_SIZE               0x0Cu
+#define CM_RING_WPTR               0x10u
+#define CM_RING_RPTR               0x14u
+#define CM_RING_WMARK              0x18u
+#define CM_RING_DROPS              0x1Cu
+
+#define CM_RING_REG(ring, reg)     ((ring) + (reg))
+
+#define CM_RING_CTRL_ENABLE_SHIFT      0
+#define CM_RING_CTRL_ENABLE_MASK       0x00000001u
+#define CM_RING_STATUS_ENABLED_SHIFT   0
+#define CM_RING_STATUS_ENABLED_MASK    0x00000001u
+#define CM_RING_STATUS_STOPPED_SHIFT   1
+#define CM_RING_STATUS_STOPPED_MASK    0x00000002u
+#define CM_RING_STATUS_DRAINING_SHIFT  2
+#define CM_RING_STATUS_DRAINING_MASK   0x00000004u
+#define CM_RING_STATUS_ERROR_SHIFT     4
+#define CM_RING_STATUS_ERROR_MASK      0x00000030u
+#define CM_RING_ADDR_SHIFT             3
+#define CM_RING_ADDR_MASK              0xFFFFFFF8u
+#define CM_RING_SIZE_MIN               64u
+
+/* ============================================================================
+ * Channel registers
+ * ============================================================================ */
+#define CM_CHANNEL_BASE            0x0400u
+#define CM_CHANNEL_STRIDE          0x0040u
+#define CM_CHANNEL_COUNT           16u
+
+#define CM_CH_CTRL                 0x00u
+#define CM_CH_SAT                  0x04u
+#define CM_CH_TRIGGER              0x08u
+#define CM_CH_PILEUP               0x0Cu
+#define CM_CH_DEAD_TIME            0x10u
+#define CM_CH_DEAD_TIME_EFF        0x14u
+#define CM_CH_GATE0                0x18u
+#define CM_CH_GATE1                0x1Cu
+#define CM_CH_ENERGY               0x20u
+#define CM_CH_ENERGY_OFFSET        0x24u
+#define CM_CH_SCORE_THRESHOLD      0x28u
+#define CM_CH_SINKS                0x2Cu
+#define CM_CH_TRIGGERS             0x30u
+#define CM_CH_LOSSES               0x34u
+#define CM_CH_OVERRUNS             0x38u
+#define CM_CH_UNDERRUNS            0x3Cu
+
+#define CM_CH_REG(channel, reg) \
+  (CM_CHANNEL_BASE + CM_CHANNEL_STRIDE * (unsigned)(channel) + (reg))
+
+#define CM_CH_CTRL_ENABLE_SHIFT          0
+#define CM_CH_CTRL_ENABLE_MASK           0x00000001u
+#define CM_CH_CTRL_POLARITY_SHIFT        1
+#define CM_CH_CTRL_POLARITY_MASK         0x00000002u
+#define CM_CH_CTRL_BASELINE_SHIFT_SHIFT  4
+#define CM_CH_CTRL_BASELINE_SHIFT_MASK   0x000000F0u
+#define CM_CH_CTRL_DERIV_LAG_SHIFT       8
+#define CM_CH_CTRL_DERIV_LAG_MASK        0x00000F00u
+
+#define CM_CH_SAT_LOW_SHIFT              0
+#define CM_CH_SAT_LOW_MASK               0x00003FFFu
+#define CM_CH_SAT_HIGH_SHIFT             16
+#define CM_CH_SAT_HIGH_MASK              0x3FFF0000u
+
+#define CM_CH_TRIGGER_THR_SHIFT          0
+#define CM_CH_TRIGGER_THR_MASK           0x00003FFFu
+#define CM_CH_TRIGGER_REARM_SHIFT        16
+#define CM_CH_TRIGGER_REARM_MASK         0x3FFF0000u
+
+#define CM_CH_PILEUP_THR_SHIFT           0
+#define CM_CH_PILEUP_THR_MASK            0x00003FFFu
+
+#define CM_CH_DEAD_TIME_SHIFT            0
+#define CM_CH_DEAD_TIME_MASK             0x00000FFFu
+#define CM_CH_DEAD_TIME_EFF_SHIFT        0
+#define CM_CH_DEAD_TIME_EFF_MASK         0x00000FFFu
+
+#define CM_CH_GATE0_PRE_SHIFT            0
+#define CM_CH_GATE0_PRE_MASK             0x0000001Fu
+#define CM_CH_GATE0_SHORT_SHIFT          8
+#define CM_CH_GATE0_SHORT_MASK           0x0000FF00u
+#define CM_CH_GATE0_LONG_SHIFT           16
+#define CM_CH_GATE0_LONG_MASK            0x00FF0000u
+#define CM_CH_GATE0_PEAK_WINDOW_SHIFT    24
+#define CM_CH_GATE0_PEAK_WINDOW_MASK     0x1F000000u
+
+#define CM_CH_GATE1_TAIL1_SHIFT          0
+#define CM_CH_GATE1_TAIL1_MASK           0x000000FFu
+#define CM_CH_GATE1_TAIL2_SHIFT          8
+#define CM_CH_GATE1_TAIL2_MASK           0x0000FF00u
+#define CM_CH_GATE1_SUM_SHIFT_SHIFT      16
+#define CM_CH_GATE1_SUM_SHIFT_MASK       0x00070000u
+#define CM_CH_GATE1_CFD_FRACTION_SHIFT   24
+#define CM_CH_GATE1_CFD_FRACTION_MASK    0xFF000000u
+
+#define CM_CH_ENERGY_GAIN_SHIFT          0
+#define CM_CH_ENERGY_GAIN_MASK           0x0000FFFFu
+#define CM_CH_ENERGY_SHIFT_SHIFT         16
+#define CM_CH_ENERGY_SHIFT_MASK          0x001F0000u
+
+#define CM_CH_ENERGY_OFFSET_SHIFT        0
+#define CM_CH_ENERGY_OFFSET_MASK         0x0000FFFFu
+#define CM_CH_SCORE_THRESHOLD_SHIFT      0
+#define CM_CH_SCORE_THRESHOLD_MASK       0x00FFFFFFu
+
+/* Sink table bit for a class and a sink */
+#define CM_CH_SINKS_MASK                 0x00000FFFu
+#define CM_CH_SINKS_BIT(class_code, sink) (1u << (3u * (class_code) + (sink)))
+
+#define CM_CLASS_GAMMA             0u
+#define CM_CLASS_NEUTRON           1u
+#define CM_CLASS_PILEUP            2u
+#define CM_CLASS_SATURATED         3u
+
+#define CM_SINK_EVENT              0u
+#define CM_SINK_WAVEFORM           1u
+#define CM_SINK_HISTOGRAM          2u
+
+/* Reset values */
+#define CM_CH_CTRL_RESET           0x00000240u
+#define CM_CH_SAT_RESET            0x3FFF0000u
+#define CM_CH_TRIGGER_RESET        0x00320064u
+#define CM_CH_PILEUP_RESET         0x00000064u
+#define CM_CH_GATE0_RESET          0x08401008u
+#define CM_CH_GATE1_RESET          0x80001810u
+#define CM_CH_ENERGY_RESET         0x00080100u
+#define CM_CH_SINKS_RESET          0x00000249u
+
+/* ============================================================================
+ * Histogram window
+ * ============================================================================ */
+#define CM_HIST_WINDOW             0x4000u
+#define CM_HIST_BINS               64u
+#define CM_HIST_BIN_MASK           0x00FFFFFFu
+#define CM_HIST_BIN(score_bin, energy_bin) \
+  (CM_HIST_WINDOW + 4u * (CM_HIST_BINS * (unsigned)(score_bin) + (unsigned)(energy_bin)))
+
+/* ============================================================================
+ * Model window
+ * ============================================================================ */
+#define CM_MODEL_WINDOW            0x8000u
+#define CM_MODEL_TREE_STRIDE       0x0200u
+#define CM_MODEL_LEAF_OFFSET       0x0100u
+#define CM_MODEL_NODES             63u
+#define CM_MODEL_LEAF_PAIRS        32u
+
+#define CM_MODEL_NODE(tree, node) \
+  (CM_MODEL_WINDOW + CM_MODEL_TREE_STRIDE * (unsigned)(tree) + 4u * (unsigned)(node))
+#define CM_MODEL_LEAF(tree, pair)                                              \
+  (CM_MODEL_WINDOW + CM_MODEL_TREE_STRIDE * (unsigned)(tree) + CM_MODEL_LEAF_OFFSET + \
+   4u * (unsigned)(pair))
+
+#define CM_NODE_RATIO_SHIFT        24
+#define CM_NODE_RATIO_MASK         0x01000000u
+#define CM_NODE_FEATURE_I_SHIFT    21
+#define CM_NODE_FEATURE_I_MASK     0x00E00000u
+#define CM_NODE_THRESHOLD_SHIFT    0
+#define CM_NODE_THRESHOLD_MASK     0x001FFFFFu
+#define CM_NODE_FEATURE_J_SHIFT    18
+#define CM_NODE_FEATURE_J_MASK     0x001C0000u
+#define CM_NODE_K_SHIFT            14
+#define CM_NODE_K_MASK             0x0003C000u
+#define CM_NODE_C_SHIFT            2
+#define CM_NODE_C_MASK             0x00003FFCu
+
+#define CM_LEAF0_SHIFT             0
+#define CM_LEAF0_MASK              0x0000FFFFu
+#define CM_LEAF1_SHIFT             16
+#define CM_LEAF1_MASK              0xFFFF0000u
+
+#endif /* CM_REGS_H */
