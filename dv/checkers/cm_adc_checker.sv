@@ -35,10 +35,13 @@ module cm_adc_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Sampled at the falling clock edge, so a reset that was already low at
+  // time zero has been applied by the rising edge before it
   /* verilator lint_off SYNCASYNCNET */
   assert_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |->
-      adc_regs_overrun_o == '0 && adc_regs_underrun_o == '0);
+  assert property (@(negedge clk_i) !rst_ni |->
+      adc_regs_overrun_o == '0 && adc_regs_underrun_o == '0 &&
+      adc_pair_sample_o[0].valid == 1'b0);
   /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================
