@@ -516,7 +516,7 @@ The features of a pulse are held at edge
     t_h = s_t + F(ch),   F(ch) = 2 (LONG - PRE) + 102
 
 where s_t is the slot edge of the trigger sample and LONG and PRE are the
-channel's. A held pulse can issue at any edge t >= t_h + 2 at which the
+channel's. A held pulse can issue at any edge t >= t_h + 1 at which the
 engine is free, that is no earlier pulse issues a tree at t. At every free
 edge the engine starts the eligible pulse that comes first in round-robin
 order after the channel of the last started pulse (channel 0 first after
@@ -544,7 +544,7 @@ t_r = stamp + L. The parts of the latency are listed below.
      - 2 (LONG - PRE) + 102
    * - W
      - largest engine wait
-     - 15 T + max(T - 1, 2)
+     - 15 T + max(T - 1, 1)
    * - P_e
      - first tree to decision presented
      - T - 1 + 28
@@ -946,7 +946,7 @@ The global registers are listed below.
      - hits dropped during a sweep
 
 LATENCY_MIN after reset is the value for the reset settings with no channel
-enabled, 2 + 17 + 28 + 3 = 50.
+enabled, 2 + 16 + 28 + 3 = 49.
 
 14.4 Ring registers
 -------------------

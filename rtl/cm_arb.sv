@@ -84,9 +84,10 @@ module cm_arb
   // Round robin
   // ==========================================================================
   // The choice for edge t+1 is made in the cycle before it, from the slots as
-  // they will stand after edge t: the slot granted at t is removed and the
-  // pointer moves to its channel. A slot loaded at t is not yet visible, which
-  // gives the two-edge holding delay.
+  // they will stand after edge t: the slot granted at t is removed, a slot
+  // loaded at t is added and the pointer moves to the granted channel. A pulse
+  // held at t can therefore issue at t+1, which keeps the wait within 16 T
+  // even at T = 1.
   logic [  CHAN_W-1:0] last_channel_q;
   logic [  CHAN_W-1:0] pointer;
   logic [NUM_CHAN-1:0] request;
@@ -98,7 +99,7 @@ module cm_arb
   logic [  CHAN_W-1:0] pick_any;
 
   assign pointer = grant ? decision_channel_q : last_channel_q;
-  assign request = slot_valid_q & ~slot_grant;
+  assign request = (slot_valid_q & ~slot_grant) | slot_load;
 
   assign after_pointer = {NUM_CHAN{1'b1}} << pointer << 1;
 

@@ -87,7 +87,7 @@ package cm_pkg;
   localparam int unsigned AGE_MAX = 2;
 
   // A held pulse can issue its first tree ARB_ELIGIBLE cycles after holding
-  localparam int unsigned ARB_ELIGIBLE = 2;
+  localparam int unsigned ARB_ELIGIBLE = 1;
 
   // Last tree issued to decision record presented
   localparam int unsigned ENGINE_DEPTH = 28;

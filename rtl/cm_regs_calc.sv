@@ -35,7 +35,7 @@ module cm_regs_calc
   localparam int unsigned HOLD_FIXED = FEATURE_BASE;
 
   // Reset settings: T = 1, L = 1024, LONG = 64, DEAD_TIME = 0, none enabled
-  localparam int unsigned WAIT_RESET = 15 * 1 + 2;
+  localparam int unsigned WAIT_RESET = 15 * 1 + 1;
   localparam int unsigned LMIN_RESET = WAIT_RESET + 1 + LMIN_FIXED;
   localparam int unsigned DT_RESET = 64;
 
@@ -90,14 +90,14 @@ module cm_regs_calc
   // ==========================================================================
   // Global terms
   // ==========================================================================
-  // W = 15 T + max(T - 1, 2), ceil((W + 1) / 2) and ceil(L / 16)
+  // W = 15 T + max(T - 1, 1), ceil((W + 1) / 2) and ceil(L / 16)
   logic [     WAIT_W-1:0] wait_q;
   logic [DEAD_TIME_W-1:0] sixteenth_q;
   logic [DEAD_TIME_W-1:0] floor_q;
   logic [     WAIT_W-1:0] wait_tail;
   logic [DEAD_TIME_W-1:0] half_wait;
 
-  assign wait_tail = (tree_count_i > TREE_COUNT_W'(3)) ? WAIT_W'(tree_count_i - 1'b1) : WAIT_W'(2);
+  assign wait_tail = (tree_count_i > TREE_COUNT_W'(2)) ? WAIT_W'(tree_count_i - 1'b1) : WAIT_W'(1);
   assign half_wait = DEAD_TIME_W'((wait_q + WAIT_W'(2)) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

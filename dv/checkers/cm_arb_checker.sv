@@ -30,19 +30,9 @@ module cm_arb_checker
   logic [       AGE_W-1:0] wait_bound;
   logic [    NUM_CHAN-1:0] eligible;
 
-  logic [    NUM_CHAN-1:0] slot_valid_before_q;
-
   assign trees      = tree_count;
-  assign wait_bound = AGE_W'(15 * trees) + ((trees > 3) ? AGE_W'(trees - 1) : AGE_W'(2));
-  assign eligible   = slot_valid_q & slot_valid_before_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_before_q <= '0;
-    end else begin
-      slot_valid_before_q <= slot_valid_q;
-    end
-  end
+  assign wait_bound = AGE_W'(15 * trees) + ((trees > 2) ? AGE_W'(trees - 1) : AGE_W'(1));
+  assign eligible   = slot_valid_q;
 
   // ==========================================================================
   // Reset

@@ -267,7 +267,7 @@ static int tree_count(void) {
 
 static int engine_wait_max(void) {
   int trees = tree_count();
-  return 15 * trees + (trees - 1 > 2 ? trees - 1 : 2);
+  return 15 * trees + (trees - 1 > 1 ? trees - 1 : 1);
 }
 
 static int latency_min(void) {

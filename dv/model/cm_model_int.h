@@ -23,7 +23,7 @@
 
 #define CMM_AGE_MAX       2
 #define CMM_FEATURE_BASE  102
-#define CMM_ELIGIBLE      2
+#define CMM_ELIGIBLE      1
 #define CMM_ENGINE_DEPTH  28
 #define CMM_RELEASE_SETUP 3
 #define CMM_SYNC_DELAY    4

@@ -114,7 +114,7 @@ static void case_registers(void) {
   cm_model_apb_read(0x000, &value);
   CHECK_EQ("ID", value, 0x43505344);
   cm_model_apb_read(0x014, &value);
-  CHECK_EQ("LATENCY_MIN after reset", value, 50);
+  CHECK_EQ("LATENCY_MIN after reset", value, 49);
   cm_model_apb_read(0x400 + 0x14, &value);
   CHECK_EQ("CH_DEAD_TIME_EFF after reset", value, 64);
   cm_model_apb_read(0x400 + 0x18, &value);
@@ -201,7 +201,7 @@ static void case_pulse(void) {
 
   CHECK_EQ("one record", cm_model_next_record(words, &hold, &issue), 1);
   CHECK_EQ("holding edge", hold, 418);
-  CHECK_EQ("issue edge", issue, 420);
+  CHECK_EQ("issue edge", issue, 419);
   word = word64(words, 0);
   CHECK_EQ("record channel", word & 0xF, 0);
   CHECK_EQ("record class neutron", (word >> 4) & 3, 1);
@@ -258,12 +258,12 @@ static void case_round_robin(void) {
     if ((int)(words[0] & 0xF) != index || hold != 418 + (index & 1)) {
       order_ok = 0;
     }
-    if (issue != 420 + 32 * index) {
+    if (issue != 419 + 32 * index) {
       issue_ok = 0;
     }
   }
   CHECK_EQ("issue order 0 .. 15 after reset", order_ok, 1);
-  CHECK_EQ("issue edges 420 + 32 n", issue_ok, 1);
+  CHECK_EQ("issue edges 419 + 32 n", issue_ok, 1);
 
   for (index = 0; index < 16; index++) {
     if (!cm_model_next_strobe(&ch, &class_id, &edge) || ch != 2 * (index % 8) + index / 8 ||
