@@ -10,3 +10,4 @@ dv/checkers/cm_regs_checker.sv
 dv/checkers/cm_adc_checker.sv
 dv/checkers/cm_front_checker.sv
 dv/checkers/cm_time_checker.sv
+dv/checkers/cm_wbuf_checker.sv
