@@ -9,5 +9,6 @@ dv/checkers/cm_tree_checker.sv
 dv/checkers/cm_regs_checker.sv
 dv/checkers/cm_adc_checker.sv
 dv/checkers/cm_front_checker.sv
-dv/checkers/cm_time_checker.sv
 dv/checkers/cm_wbuf_checker.sv
+dv/checkers/cm_feat_checker.sv
+dv/checkers/cm_time_checker.sv

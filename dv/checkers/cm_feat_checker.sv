@@ -1,0 +1,160 @@
+// ============================================================================
+// cm_feat_checker.sv : context, gate and record timing assertions
+// ============================================================================
+
+module cm_feat_checker
+  import cm_pkg::*;
+#(
+    parameter int unsigned CONTEXT_DEPTH = 4,
+    parameter int unsigned PILEUP_DEPTH  = 8,
+    parameter int unsigned STAGES        = 21
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input trigger_t                          front_feat_trigger_i,
+    input gate_end_t                         front_feat_gate_end_i,
+    input readback_t                         wbuf_feat_readback_i,
+    input cfd_request_t                      feat_time_cfd_o,
+    input cfd_result_t                       time_feat_cfd_i,
+    input feature_record_t                   feat_arb_record_o,
+    input logic            [       1:0][7:0] context_count_i,
+    input logic            [       1:0][7:0] pileup_count_i,
+    input logic            [       1:0]      active_i,
+    input logic            [       1:0]      live_i,
+    input logic            [       1:0]      gate_match_i,
+    input logic                              finish_i,
+    input logic                              finish_odd_i,
+    input logic            [STAGES-1:0][1:0] token_i
+);
+
+  // The readback stream is registered once before the gate logic sees it
+  localparam int unsigned FINISH_TO_RECORD = FEAT_LATENCY - 2;
+
+  logic [STAGES-1:0] token_valid_i;
+  logic [STAGES-1:0] token_odd_i;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_token
+    assign token_valid_i[stage] = token_i[stage][1];
+    assign token_odd_i[stage]   = token_i[stage][0];
+  end
+
+  logic [                 4:0] since_reset_q;
+  logic [FINISH_TO_RECORD-1:0] finish_q;
+  logic [FINISH_TO_RECORD-1:0] finish_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+      finish_q      <= '0;
+      finish_odd_q  <= '0;
+    end else begin
+      if (since_reset_q != '1) begin
+        since_reset_q <= since_reset_q + 5'd1;
+      end
+      finish_q     <= {finish_q[FINISH_TO_RECORD-2:0], finish_i};
+      finish_odd_q <= {finish_odd_q[FINISH_TO_RECORD-2:0], finish_odd_i};
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+  for (genvar ch = 0; ch < 2; ch++) begin : g_channel
+    assert_context_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      front_feat_trigger_i.valid && front_feat_trigger_i.odd == ch[0] |->
+        context_count_i[ch] < 8'(CONTEXT_DEPTH));
+
+    assert_pileup_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      front_feat_gate_end_i.valid && front_feat_gate_end_i.odd == ch[0] |->
+        pileup_count_i[ch] < 8'(PILEUP_DEPTH));
+
+    assert_pileup_known_at_finish :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_i[0] && token_odd_i[0] == ch[0] |-> pileup_count_i[ch] != '0);
+
+    // A pending gate that starts while the previous one is still open
+    assert_gates_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live_i[ch] && active_i[ch] |-> !gate_match_i[ch]);
+
+    // The result holding of a channel is reloaded only after its record left
+    assert_hold_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_i[0] && token_odd_i[0] == ch[0] |->
+        (token_valid_i[STAGES-2:1] & ~(token_odd_i[STAGES-2:1] ^ {(STAGES - 2) {ch[0]}})) == '0);
+  end
+
+  // ==========================================================================
+  // Record timing
+  // ==========================================================================
+  assert_record_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    feat_arb_record_o.valid == finish_q[FINISH_TO_RECORD-1]);
+
+  assert_record_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    feat_arb_record_o.valid |-> feat_arb_record_o.pulse.channel[0] == finish_odd_q[FINISH_TO_RECORD-1]);
+
+  assert_record_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) feat_arb_record_o.valid |-> !$isunknown(
+      feat_arb_record_o.pulse
+  ));
+
+  assert_record_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(feat_arb_record_o.valid));
+
+  // ==========================================================================
+  // CFD lane
+  // ==========================================================================
+  assert_fraction_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    since_reset_q > 5'(CFD_LATENCY) && time_feat_cfd_i.valid |->
+      $past(
+      feat_time_cfd_o.valid, CFD_LATENCY
+  ) && time_feat_cfd_i.odd == $past(
+      feat_time_cfd_o.odd, CFD_LATENCY
+  ));
+
+  assert_request_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) feat_time_cfd_o.valid |-> !$isunknown(
+      feat_time_cfd_o
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic unused_inputs;
+  assign unused_inputs = ^{wbuf_feat_readback_i, front_feat_trigger_i, front_feat_gate_end_i.pileup,
+                           time_feat_cfd_i.fraction,
+                           token_valid_i[STAGES-1], token_odd_i[STAGES-1]};
+
+endmodule
+
+bind cm_feat cm_feat_checker #(
+    .CONTEXT_DEPTH(CONTEXT_DEPTH),
+    .PILEUP_DEPTH (PILEUP_DEPTH),
+    .STAGES       (TOKEN_STAGES)
+) u_cm_feat_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .front_feat_trigger_i(front_feat_trigger_i),
+    .front_feat_gate_end_i(front_feat_gate_end_i),
+    .wbuf_feat_readback_i(wbuf_feat_readback_i),
+    .feat_time_cfd_o(feat_time_cfd_o),
+    .time_feat_cfd_i(time_feat_cfd_i),
+    .feat_arb_record_o(feat_arb_record_o),
+    .context_count_i({8'(context_count[1]), 8'(context_count[0])}),
+    .pileup_count_i({8'(pileup_count[1]), 8'(pileup_count[0])}),
+    .active_i(active_q),
+    .live_i({g_channel[1].live, g_channel[0].live}),
+    .gate_match_i({
+      context_count[1] != '0 && readback_q.index == head[1].gate_start,
+      context_count[0] != '0 && readback_q.index == head[0].gate_start
+    }),
+    .finish_i(finish),
+    .finish_odd_i(finish_odd),
+    .token_i(token_q)
+);
