@@ -361,6 +361,9 @@ package cm_pkg;
   localparam int unsigned WBUF_WORD_ADDR_W = 8;
   localparam int unsigned WAVE_WORDS_W = 7;
 
+  // Capture read accepted at edge a returns its word at edge a + 2
+  localparam int unsigned WBUF_CAPTURE_LATENCY = 2;
+
   typedef struct packed {
     logic                        valid;
     logic                        odd;
