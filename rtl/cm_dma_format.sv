@@ -112,11 +112,23 @@ module cm_dma_format
     end
   end
 
+  // Word select, with the unused index values kept out of the array
+  logic [AXI_DATA_W-1:0] word_data;
+
+  always_comb begin
+    word_data = '0;
+    for (int index = 0; index < EVENT_WORDS; index++) begin
+      if (word_index_q == WORD_INDEX_W'(index)) begin
+        word_data = words[index];
+      end
+    end
+  end
+
   assign format_ring_word_o.valid = fab_dma_event_i.valid;
   assign format_ring_word_o.first = word_index_q == '0;
   assign format_ring_word_o.last  = last;
   assign format_ring_word_o.words = WAVE_WORDS_W'(EVENT_WORDS);
-  assign format_ring_word_o.data  = words[word_index_q];
+  assign format_ring_word_o.data  = word_data;
 
   assign dma_fab_event_ready_o    = ring_format_ready_i && last;
 
