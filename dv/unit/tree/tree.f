@@ -1,0 +1,13 @@
+rtl/cm_pkg.sv
+rtl/lib/cm_sync.sv
+rtl/lib/cm_rst_sync.sv
+rtl/lib/cm_fifo.sv
+rtl/sim/cm_ram_1rw.sv
+rtl/sim/cm_ram_1r1w.sv
+rtl/cm_tree_level.sv
+rtl/cm_tree.sv
+dv/checkers/cm_fifo_checker.sv
+dv/checkers/cm_tree_checker.sv
+dv/unit/tree/tb_cm_tree.sv
+dv/model/cm_model.c
+dv/model/cm_model_front.c
