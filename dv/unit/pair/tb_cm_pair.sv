@@ -690,9 +690,9 @@ module tb_cm_pair;
     end
     apply_dead_times();
 
-    // Phases: channel 0 sees ages 1 and channel 1 ages 2, or the reverse
-    next_arrival[0] = 8 + ((seed % 2 != 0) ? 0 : 1);
-    next_arrival[1] = 8 + ((seed % 2 != 0) ? 1 : 0);
+    // Odd seeds give channel 0 age 1 and channel 1 age 2, even seeds the reverse
+    next_arrival[0] = 8 + longint'(seed[0]);
+    next_arrival[1] = 8 + longint'(seed[0]);
     $display("first arrivals at edges %0d and %0d", next_arrival[0], next_arrival[1]);
 
     // Reset released the way the specification numbers edges
