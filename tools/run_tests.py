@@ -102,7 +102,7 @@ def verilator_steps(test, folder, options):
     others = [word for word in words if not word.endswith(C_SUFFIXES)]
     steps, objects = [], []
     for source in c_sources:
-        target = folder / (Path(source).stem + ".o")
+        target = (folder / (Path(source).stem + ".o")).resolve()
         steps.append(shlex.split(options.cc) + shlex.split(options.cflags) +
                      ["-c", source, "-o", str(target)])
         objects.append(str(target))
