@@ -96,9 +96,17 @@ module cm_tree
   // ==========================================================================
   // Issue register, stage a of level 0
   // ==========================================================================
-  logic        issue_valid_q;
-  tree_issue_t issue_q;
-  tree_issue_t issue_tree;
+  // Only the features and the tree travel down the levels. The rest of the
+  // pulse is needed only at the decision and waits in the record memory.
+  typedef struct packed {
+    logic              first;
+    logic              last;
+    logic [TREE_W-1:0] tree;
+    feature_vec_t      features;
+  } issue_context_t;
+
+  logic           issue_valid_q;
+  issue_context_t issue_context_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,24 +117,32 @@ module cm_tree
   end
 
   always_ff @(posedge clk_i) begin
-    issue_q <= arb_tree_issue_i;
-  end
-
-  always_comb begin
-    issue_tree       = issue_q;
-    issue_tree.valid = issue_valid_q;
+    issue_context_q <= '{
+        first: arb_tree_issue_i.first,
+        last: arb_tree_issue_i.last,
+        tree: arb_tree_issue_i.tree,
+        features: arb_tree_issue_i.pulse.features
+    };
   end
 
   // ==========================================================================
   // Levels
   // ==========================================================================
-  tree_issue_t [  TREE_DEPTH:0]                 level_tree;
-  logic        [  TREE_DEPTH:0][TREE_DEPTH-1:0] level_path;
-  logic        [TREE_DEPTH-1:0]                 level_busy;
-  logic        [TREE_DEPTH-1:0][    NODE_W-1:0] level_rdata;
+  logic         [  TREE_DEPTH:0]                 level_valid;
+  logic         [  TREE_DEPTH:0]                 level_first;
+  logic         [  TREE_DEPTH:0]                 level_last;
+  logic         [  TREE_DEPTH:0][    TREE_W-1:0] level_tree;
+  logic         [  TREE_DEPTH:0][TREE_DEPTH-1:0] level_path;
+  feature_vec_t [  TREE_DEPTH:0]                 level_features;
+  logic         [TREE_DEPTH-1:0]                 level_busy;
+  logic         [TREE_DEPTH-1:0][    NODE_W-1:0] level_rdata;
 
-  assign level_tree[0] = issue_tree;
-  assign level_path[0] = '0;
+  assign level_valid[0]    = issue_valid_q;
+  assign level_first[0]    = issue_context_q.first;
+  assign level_last[0]     = issue_context_q.last;
+  assign level_tree[0]     = issue_context_q.tree;
+  assign level_path[0]     = '0;
+  assign level_features[0] = issue_context_q.features;
 
   for (genvar level = 0; level < TREE_DEPTH; level++) begin : g_level
     logic [TREE_W+level-1:0] model_addr;
@@ -140,35 +156,42 @@ module cm_tree
     cm_tree_level #(
         .LEVEL(level)
     ) u_level (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .stage_a_tree_i(level_tree[level]),
-        .stage_a_path_i(level_path[level]),
-        .stage_d_tree_o(level_tree[level+1]),
-        .stage_d_path_o(level_path[level+1]),
-        .level_busy_o  (level_busy[level]),
-        .model_enable_i(model_valid_q && model_bank_q == BANK_W'(level)),
-        .model_write_i (model_write_q),
-        .model_addr_i  (model_addr),
-        .model_wdata_i (model_wdata_q[NODE_W-1:0]),
-        .model_rdata_o (level_rdata[level])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .stage_a_valid_i   (level_valid[level]),
+        .stage_a_first_i   (level_first[level]),
+        .stage_a_last_i    (level_last[level]),
+        .stage_a_tree_i    (level_tree[level]),
+        .stage_a_path_i    (level_path[level]),
+        .stage_a_features_i(level_features[level]),
+        .stage_d_valid_o   (level_valid[level+1]),
+        .stage_d_first_o   (level_first[level+1]),
+        .stage_d_last_o    (level_last[level+1]),
+        .stage_d_tree_o    (level_tree[level+1]),
+        .stage_d_path_o    (level_path[level+1]),
+        .stage_d_features_o(level_features[level+1]),
+        .level_busy_o      (level_busy[level]),
+        .model_enable_i    (model_valid_q && model_bank_q == BANK_W'(level)),
+        .model_write_i     (model_write_q),
+        .model_addr_i      (model_addr),
+        .model_wdata_i     (model_wdata_q[NODE_W-1:0]),
+        .model_rdata_o     (level_rdata[level])
     );
   end
 
   // ==========================================================================
-  // Leaf pairs, read with level 5 and delayed to its stage d
+  // Leaf pairs, read after level 5
   // ==========================================================================
+  // The pair is read with the level-5 output, where the path above the last
+  // branch bit is the pair address, so the pair needs no delay registers.
   logic                   leaf_read;
   logic                   leaf_model_enable;
   logic [LEAF_ADDR_W-1:0] leaf_engine_addr;
   logic [LEAF_PAIR_W-1:0] leaf_pair;
-  logic [LEAF_PAIR_W-1:0] leaf_pair_b_q;
-  logic [LEAF_PAIR_W-1:0] leaf_pair_c_q;
-  logic [LEAF_PAIR_W-1:0] leaf_pair_d_q;
 
-  assign leaf_read         = level_tree[TREE_DEPTH-1].valid;
+  assign leaf_read         = level_valid[TREE_DEPTH];
   assign leaf_model_enable = model_valid_q && model_bank_q == BANK_LEAF;
-  assign leaf_engine_addr  = {level_tree[TREE_DEPTH-1].tree, level_path[TREE_DEPTH-1][PATH_W-1:0]};
+  assign leaf_engine_addr  = {level_tree[TREE_DEPTH], level_path[TREE_DEPTH][TREE_DEPTH-1:1]};
 
   cm_ram_1rw #(
       .DEPTH(LEAF_DEPTH),
@@ -182,10 +205,31 @@ module cm_tree
       .rdata_o (leaf_pair)
   );
 
+  typedef struct packed {
+    logic         first;
+    logic         last;
+    logic         branch;
+    feature_vec_t features;
+  } leaf_context_t;
+
+  logic          leaf_valid_q;
+  leaf_context_t leaf_context_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_valid_q <= 1'b0;
+    end else begin
+      leaf_valid_q <= level_valid[TREE_DEPTH];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    leaf_pair_b_q <= leaf_pair;
-    leaf_pair_c_q <= leaf_pair_b_q;
-    leaf_pair_d_q <= leaf_pair_c_q;
+    leaf_context_q <= '{
+        first: level_first[TREE_DEPTH],
+        last: level_last[TREE_DEPTH],
+        branch: level_path[TREE_DEPTH][0],
+        features: level_features[TREE_DEPTH]
+    };
   end
 
   // ==========================================================================
@@ -225,81 +269,122 @@ module cm_tree
   // Leaf sum
   // ==========================================================================
   typedef struct packed {
-    logic   last;
-    pulse_t pulse;
-  } tail_context_t;
+    logic         last;
+    feature_vec_t features;
+  } sum_context_t;
 
-  tree_issue_t                 leaf_done;
-  logic signed   [ LEAF_W-1:0] leaf;
-  logic signed   [SCORE_W-1:0] score_start;
-  logic signed   [SCORE_W-1:0] score_next;
-  logic                        sum_valid_q;
-  tail_context_t               sum_context_q;
-  logic signed   [SCORE_W-1:0] sum_score_q;
+  logic signed  [ LEAF_W-1:0] leaf;
+  logic signed  [SCORE_W-1:0] score_start;
+  logic signed  [SCORE_W-1:0] score_next;
+  logic                       sum_valid_q;
+  sum_context_t               sum_context_q;
+  logic signed  [SCORE_W-1:0] sum_score_q;
 
-  assign leaf_done = level_tree[TREE_DEPTH];
-  assign leaf        = level_path[TREE_DEPTH][0] ? leaf_pair_d_q[LEAF_PAIR_W-1:LEAF_W] :
-                                                   leaf_pair_d_q[LEAF_W-1:0];
-  assign score_start = leaf_done.first ? SCORE_W'(regs_tree_global_i.base_score) : sum_score_q;
+  assign leaf = leaf_context_q.branch ? leaf_pair[LEAF_PAIR_W-1:LEAF_W] : leaf_pair[LEAF_W-1:0];
+  assign score_start = leaf_context_q.first ? SCORE_W'(regs_tree_global_i.base_score) : sum_score_q;
   assign score_next = score_start + SCORE_W'(leaf);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
     end else begin
-      sum_valid_q <= leaf_done.valid;
+      sum_valid_q <= leaf_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_context_q <= '{last: leaf_done.last, pulse: leaf_done.pulse};
+    sum_context_q <= '{last: leaf_context_q.last, features: leaf_context_q.features};
   end
 
   always_ff @(posedge clk_i) begin
-    if (leaf_done.valid) begin
+    if (leaf_valid_q) begin
       sum_score_q <= score_next;
     end
   end
 
   // ==========================================================================
-  // Class decision
+  // Record memory
   // ==========================================================================
-  // The compare has a stage of its own, which also brings the engine depth to
-  // exactly ENGINE_DEPTH edges after the last tree.
-  logic signed [SCORE_W-1:0] score_threshold;
-  logic                      compare_valid_q;
-  pulse_t                    compare_pulse_q;
-  logic signed [SCORE_W-1:0] compare_score_q;
-  logic                      compare_neutron_q;
+  // The last tree of a pulse writes the rest of its context straight from the
+  // issue port, and the same slot is read RECORD_DELAY edges later, one edge
+  // before the decision. The write slot advances at every edge, so a slot is
+  // rewritten only after RECORD_DEPTH edges.
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [STAMP_W-1:0]   stamp;
+    logic [TIME_W-1:0]    time_stamp;
+    logic [SAMPLE_W-1:0]  baseline;
+    logic [SEQ_W-1:0]     seq;
+  } record_t;
 
-  assign score_threshold =
-      regs_tree_channel_i[CHAN_W'(sum_context_q.pulse.channel)].score_threshold;
+  localparam int unsigned RECORD_W = $bits(record_t);
+  localparam int unsigned RECORD_DEPTH = 32;
+  localparam int unsigned RECORD_ADDR_W = $clog2(RECORD_DEPTH);
+  localparam int unsigned RECORD_DELAY = ENGINE_DEPTH - 2;
+
+  if (RECORD_DELAY >= RECORD_DEPTH) begin : g_record_depth_error
+    $error("cm_tree: record delay %0d needs more than %0d slots", RECORD_DELAY, RECORD_DEPTH);
+  end
+
+  logic                        record_write;
+  record_t                     record_wdata;
+  logic    [RECORD_ADDR_W-1:0] record_waddr_q;
+  logic    [RECORD_ADDR_W-1:0] record_raddr;
+  logic                        record_read;
+  record_t                     record;
+
+  assign record_write = arb_tree_issue_i.valid && arb_tree_issue_i.last;
+  assign record_wdata = '{
+          channel: arb_tree_issue_i.pulse.channel,
+          stamp: arb_tree_issue_i.pulse.stamp,
+          time_stamp: arb_tree_issue_i.pulse.time_stamp,
+          baseline: arb_tree_issue_i.pulse.baseline,
+          seq: arb_tree_issue_i.pulse.seq
+      };
+  assign record_raddr = record_waddr_q - RECORD_ADDR_W'(RECORD_DELAY);
+  assign record_read = leaf_valid_q && leaf_context_q.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      compare_valid_q <= 1'b0;
+      record_waddr_q <= '0;
     end else begin
-      compare_valid_q <= sum_valid_q && sum_context_q.last;
+      record_waddr_q <= record_waddr_q + RECORD_ADDR_W'(1);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    compare_pulse_q   <= sum_context_q.pulse;
-    compare_score_q   <= sum_score_q;
-    compare_neutron_q <= sum_score_q >= score_threshold;
-  end
+  cm_ram_1r1w #(
+      .DEPTH(RECORD_DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .clk_i  (clk_i),
+      .read_i (record_read),
+      .raddr_i(record_raddr),
+      .rdata_o(record),
+      .write_i(record_write),
+      .waddr_i(record_waddr_q),
+      .wdata_i(record_wdata)
+  );
 
-  feature_t flags;
-  class_e   class_id;
+  // ==========================================================================
+  // Class decision
+  // ==========================================================================
+  logic                      decide;
+  logic signed [SCORE_W-1:0] score_threshold;
+  logic                      neutron;
+  feature_t                  flags;
+  class_e                    class_id;
 
-  assign flags = compare_pulse_q.features[FEAT_FLAGS];
+  assign decide = sum_valid_q && sum_context_q.last;
+  assign score_threshold = regs_tree_channel_i[CHAN_W'(record.channel)].score_threshold;
+  assign neutron = sum_score_q >= score_threshold;
+  assign flags = sum_context_q.features[FEAT_FLAGS];
 
   always_comb begin
     if (flags[FLAG_SATURATED]) begin
       class_id = CLASS_SATURATED;
     end else if (flags[FLAG_PILEUP]) begin
       class_id = CLASS_PILEUP;
-    end else if (compare_neutron_q) begin
+    end else if (neutron) begin
       class_id = CLASS_NEUTRON;
     end else begin
       class_id = CLASS_GAMMA;
@@ -313,17 +398,24 @@ module cm_tree
     if (!rst_ni) begin
       decision_valid_q <= 1'b0;
     end else begin
-      decision_valid_q <= compare_valid_q;
+      decision_valid_q <= decide;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (compare_valid_q) begin
+    if (decide) begin
       decision_q <= '{
           valid: 1'b1,
           class_id: class_id,
-          score: compare_score_q,
-          pulse: compare_pulse_q
+          score: sum_score_q,
+          pulse: '{
+              channel: record.channel,
+              features: sum_context_q.features,
+              stamp: record.stamp,
+              time_stamp: record.time_stamp,
+              baseline: record.baseline,
+              seq: record.seq
+          }
       };
     end
   end
@@ -333,20 +425,13 @@ module cm_tree
     tree_all_decision_o.valid = decision_valid_q;
   end
 
-  assign tree_regs_busy_o = issue_valid_q || |level_busy || sum_valid_q || compare_valid_q ||
+  assign tree_regs_busy_o = issue_valid_q || |level_busy || leaf_valid_q || decide ||
                             decision_valid_q;
 
   // ==========================================================================
   // Fields not used here
   // ==========================================================================
   logic unused_inputs;
-  assign unused_inputs = ^{
-    regs_tree_channel_i,
-    regs_tree_global_i,
-    issue_q.valid,
-    decision_q.valid,
-    leaf_done.tree,
-    level_path[TREE_DEPTH][TREE_DEPTH-1:1]
-  };
+  assign unused_inputs = ^{regs_tree_channel_i, regs_tree_global_i, decision_q.valid};
 
 endmodule

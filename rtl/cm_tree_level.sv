@@ -12,11 +12,19 @@ module cm_tree_level
     input logic rst_ni,
 
     // Stage a in, stage d out
-    input  tree_issue_t                  stage_a_tree_i,
-    input  logic        [TREE_DEPTH-1:0] stage_a_path_i,
-    output tree_issue_t                  stage_d_tree_o,
-    output logic        [TREE_DEPTH-1:0] stage_d_path_o,
-    output logic                         level_busy_o,
+    input  logic                          stage_a_valid_i,
+    input  logic                          stage_a_first_i,
+    input  logic                          stage_a_last_i,
+    input  logic         [    TREE_W-1:0] stage_a_tree_i,
+    input  logic         [TREE_DEPTH-1:0] stage_a_path_i,
+    input  feature_vec_t                  stage_a_features_i,
+    output logic                          stage_d_valid_o,
+    output logic                          stage_d_first_o,
+    output logic                          stage_d_last_o,
+    output logic         [    TREE_W-1:0] stage_d_tree_o,
+    output logic         [TREE_DEPTH-1:0] stage_d_path_o,
+    output feature_vec_t                  stage_d_features_o,
+    output logic                          level_busy_o,
 
     // Model window
     input  logic              model_enable_i,
@@ -41,7 +49,7 @@ module cm_tree_level
     logic                  last;
     logic [TREE_W-1:0]     tree;
     logic [TREE_DEPTH-1:0] path;
-    pulse_t                pulse;
+    feature_vec_t          features;
   } context_t;
 
   typedef logic [DIFF_W-1:0] vector_t;
@@ -53,9 +61,9 @@ module cm_tree_level
   logic [NODE_W-1:0] node_word;
 
   if (LEVEL == 0) begin : g_root_addr
-    assign engine_addr = stage_a_tree_i.tree;
+    assign engine_addr = stage_a_tree_i;
   end else begin : g_path_addr
-    assign engine_addr = {stage_a_tree_i.tree, stage_a_path_i[LEVEL-1:0]};
+    assign engine_addr = {stage_a_tree_i, stage_a_path_i[LEVEL-1:0]};
   end
 
   // The window address is muxed in after the register because the window is
@@ -65,7 +73,7 @@ module cm_tree_level
       .WIDTH(NODE_W)
   ) u_nodes (
       .clk_i   (clk_i),
-      .enable_i(model_enable_i || stage_a_tree_i.valid),
+      .enable_i(model_enable_i || stage_a_valid_i),
       .write_i (model_enable_i && model_write_i),
       .addr_i  (model_enable_i ? model_addr_i : engine_addr),
       .wdata_i (model_wdata_i),
@@ -81,17 +89,17 @@ module cm_tree_level
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= stage_a_tree_i.valid;
+      read_valid_q <= stage_a_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     read_context_q <= '{
-        first: stage_a_tree_i.first,
-        last: stage_a_tree_i.last,
-        tree: stage_a_tree_i.tree,
+        first: stage_a_first_i,
+        last: stage_a_last_i,
+        tree: stage_a_tree_i,
         path: stage_a_path_i,
-        pulse: stage_a_tree_i.pulse
+        features: stage_a_features_i
     };
   end
 
@@ -110,8 +118,8 @@ module cm_tree_level
 
   assign node = node_t'(node_word);
   assign node_ratio = node.ratio.ratio;
-  assign feature_i = read_context_q.pulse.features[node.ratio.feature_i];
-  assign feature_j = read_context_q.pulse.features[node.ratio.feature_j];
+  assign feature_i = read_context_q.features[node.ratio.feature_i];
+  assign feature_j = read_context_q.features[node.ratio.feature_j];
   assign minuend = node_ratio ? MINUEND_W'(feature_i) <<< node.ratio.shift : MINUEND_W'(feature_i);
   assign multiplicand = node_ratio ? feature_j : node.threshold.threshold;
   assign multiplier = node_ratio ? node.ratio.constant : RATIO_C_W'(1);
@@ -138,7 +146,7 @@ module cm_tree_level
   end
 
   // ==========================================================================
-  // Stage c: Booth partial products to carry-save
+  // Stage c: Booth partial products and minuend to carry-save
   // ==========================================================================
   // Radix-4 digits of the unsigned constant. The top digit can never be
   // negative, so the +1 of every negated digit fits in its empty low bits.
@@ -171,7 +179,15 @@ module cm_tree_level
     partial[BOOTH_DIGITS-1] = partial[BOOTH_DIGITS-1] | correction;
   end
 
-  // 3:2 compressor rows, seven vectors to two
+  // With ~m = -m - 1, the sum ~m + product is negative exactly when
+  // m - product >= 0, so the inverted minuend joins the partial products and
+  // stage d only resolves the sign. Every vector is taken to 37 bits, where
+  // the extreme differences still fit.
+  vector_t minuend_inverted;
+
+  assign minuend_inverted = ~DIFF_W'(b_minuend_q);
+
+  // 3:2 compressor rows, eight vectors to two
   function automatic vector_t csa_sum(vector_t a, vector_t b, vector_t c);
     return a ^ b ^ c;
   endfunction
@@ -184,29 +200,32 @@ module cm_tree_level
   vector_t row1_carry_lo;
   vector_t row1_sum_hi;
   vector_t row1_carry_hi;
-  vector_t row2_sum;
-  vector_t row2_carry;
+  vector_t row2_sum_lo;
+  vector_t row2_carry_lo;
+  vector_t row2_sum_hi;
+  vector_t row2_carry_hi;
   vector_t row3_sum;
   vector_t row3_carry;
-  vector_t product_sum;
-  vector_t product_carry;
+  vector_t total_sum;
+  vector_t total_carry;
 
   assign row1_sum_lo   = csa_sum(partial[0], partial[1], partial[2]);
   assign row1_carry_lo = csa_carry(partial[0], partial[1], partial[2]);
   assign row1_sum_hi   = csa_sum(partial[3], partial[4], partial[5]);
   assign row1_carry_hi = csa_carry(partial[3], partial[4], partial[5]);
-  assign row2_sum      = csa_sum(row1_sum_lo, row1_carry_lo, row1_sum_hi);
-  assign row2_carry    = csa_carry(row1_sum_lo, row1_carry_lo, row1_sum_hi);
-  assign row3_sum      = csa_sum(row2_sum, row2_carry, row1_carry_hi);
-  assign row3_carry    = csa_carry(row2_sum, row2_carry, row1_carry_hi);
-  assign product_sum   = csa_sum(row3_sum, row3_carry, partial[6]);
-  assign product_carry = csa_carry(row3_sum, row3_carry, partial[6]);
+  assign row2_sum_lo   = csa_sum(row1_sum_lo, row1_carry_lo, row1_sum_hi);
+  assign row2_carry_lo = csa_carry(row1_sum_lo, row1_carry_lo, row1_sum_hi);
+  assign row2_sum_hi   = csa_sum(row1_carry_hi, partial[6], minuend_inverted);
+  assign row2_carry_hi = csa_carry(row1_carry_hi, partial[6], minuend_inverted);
+  assign row3_sum      = csa_sum(row2_sum_lo, row2_carry_lo, row2_sum_hi);
+  assign row3_carry    = csa_carry(row2_sum_lo, row2_carry_lo, row2_sum_hi);
+  assign total_sum     = csa_sum(row3_sum, row3_carry, row2_carry_hi);
+  assign total_carry   = csa_carry(row3_sum, row3_carry, row2_carry_hi);
 
-  logic                        c_valid_q;
-  context_t                    c_context_q;
-  logic signed [MINUEND_W-1:0] c_minuend_q;
-  vector_t                     c_sum_q;
-  vector_t                     c_carry_q;
+  logic     c_valid_q;
+  context_t c_context_q;
+  vector_t  c_sum_q;
+  vector_t  c_carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,28 +237,18 @@ module cm_tree_level
 
   always_ff @(posedge clk_i) begin
     c_context_q <= b_context_q;
-    c_minuend_q <= b_minuend_q;
-    c_sum_q     <= product_sum;
-    c_carry_q   <= product_carry;
+    c_sum_q     <= total_sum;
+    c_carry_q   <= total_carry;
   end
 
   // ==========================================================================
   // Stage d: sign of the difference, branch
   // ==========================================================================
-  // With ~m = -m - 1, the sum ~m + product is negative exactly when
-  // m - product >= 0, so its sign bit is the branch. Both operands are taken
-  // to 37 bits, where the extreme differences still fit.
-  vector_t minuend_inverted;
-  vector_t compare_sum;
-  vector_t compare_carry;
   vector_t compare_total;
   logic    branch;
 
-  assign minuend_inverted = ~DIFF_W'(c_minuend_q);
-  assign compare_sum      = csa_sum(minuend_inverted, c_sum_q, c_carry_q);
-  assign compare_carry    = csa_carry(minuend_inverted, c_sum_q, c_carry_q);
-  assign compare_total    = compare_sum + compare_carry;
-  assign branch           = compare_total[DIFF_W-1];
+  assign compare_total = c_sum_q + c_carry_q;
+  assign branch        = compare_total[DIFF_W-1];
 
   context_t d_context;
   logic     d_valid_q;
@@ -262,16 +271,14 @@ module cm_tree_level
     d_context_q <= d_context;
   end
 
-  assign stage_d_tree_o = '{
-          valid: d_valid_q,
-          first: d_context_q.first,
-          last: d_context_q.last,
-          tree: d_context_q.tree,
-          pulse: d_context_q.pulse
-      };
-  assign stage_d_path_o = d_context_q.path;
+  assign stage_d_valid_o    = d_valid_q;
+  assign stage_d_first_o    = d_context_q.first;
+  assign stage_d_last_o     = d_context_q.last;
+  assign stage_d_tree_o     = d_context_q.tree;
+  assign stage_d_path_o     = d_context_q.path;
+  assign stage_d_features_o = d_context_q.features;
 
-  assign level_busy_o = read_valid_q || b_valid_q || c_valid_q || d_valid_q;
+  assign level_busy_o       = read_valid_q || b_valid_q || c_valid_q || d_valid_q;
 
   // ==========================================================================
   // Bits not used here

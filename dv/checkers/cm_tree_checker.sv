@@ -12,12 +12,16 @@ module cm_tree_checker
     input logic [CHANNEL_W-1:0] issue_channel,
     input logic [    SEQ_W-1:0] issue_seq,
     input logic [  STAMP_W-1:0] issue_stamp,
+    input logic [   TIME_W-1:0] issue_time,
+    input logic [ SAMPLE_W-1:0] issue_baseline,
     input logic                 model_valid,
     input logic                 model_ready,
     input logic                 decision_valid,
     input logic [CHANNEL_W-1:0] decision_channel,
     input logic [    SEQ_W-1:0] decision_seq,
     input logic [  STAMP_W-1:0] decision_stamp,
+    input logic [   TIME_W-1:0] decision_time,
+    input logic [ SAMPLE_W-1:0] decision_baseline,
     input logic                 busy
 );
 
@@ -25,6 +29,8 @@ module cm_tree_checker
     logic [CHANNEL_W-1:0] channel;
     logic [SEQ_W-1:0]     seq;
     logic [STAMP_W-1:0]   stamp;
+    logic [TIME_W-1:0]    time_stamp;
+    logic [SAMPLE_W-1:0]  baseline;
   } tag_t;
 
   // ==========================================================================
@@ -35,8 +41,20 @@ module cm_tree_checker
   tag_t                    issue_tag;
   tag_t                    decision_tag;
 
-  assign issue_tag    = '{channel: issue_channel, seq: issue_seq, stamp: issue_stamp};
-  assign decision_tag = '{channel: decision_channel, seq: decision_seq, stamp: decision_stamp};
+  assign issue_tag = '{
+          channel: issue_channel,
+          seq: issue_seq,
+          stamp: issue_stamp,
+          time_stamp: issue_time,
+          baseline: issue_baseline
+      };
+  assign decision_tag = '{
+          channel: decision_channel,
+          seq: decision_seq,
+          stamp: decision_stamp,
+          time_stamp: decision_time,
+          baseline: decision_baseline
+      };
 
   // ==========================================================================
   // Reset
@@ -87,18 +105,22 @@ module cm_tree_checker
 endmodule
 
 bind cm_tree cm_tree_checker u_cm_tree_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .issue_valid     (arb_tree_issue_i.valid),
-    .issue_last      (arb_tree_issue_i.last),
-    .issue_channel   (arb_tree_issue_i.pulse.channel),
-    .issue_seq       (arb_tree_issue_i.pulse.seq),
-    .issue_stamp     (arb_tree_issue_i.pulse.stamp),
-    .model_valid     (regs_tree_model_i.valid),
-    .model_ready     (tree_regs_model_ready_o),
-    .decision_valid  (tree_all_decision_o.valid),
-    .decision_channel(tree_all_decision_o.pulse.channel),
-    .decision_seq    (tree_all_decision_o.pulse.seq),
-    .decision_stamp  (tree_all_decision_o.pulse.stamp),
-    .busy            (tree_regs_busy_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .issue_valid      (arb_tree_issue_i.valid),
+    .issue_last       (arb_tree_issue_i.last),
+    .issue_channel    (arb_tree_issue_i.pulse.channel),
+    .issue_seq        (arb_tree_issue_i.pulse.seq),
+    .issue_stamp      (arb_tree_issue_i.pulse.stamp),
+    .issue_time       (arb_tree_issue_i.pulse.time_stamp),
+    .issue_baseline   (arb_tree_issue_i.pulse.baseline),
+    .model_valid      (regs_tree_model_i.valid),
+    .model_ready      (tree_regs_model_ready_o),
+    .decision_valid   (tree_all_decision_o.valid),
+    .decision_channel (tree_all_decision_o.pulse.channel),
+    .decision_seq     (tree_all_decision_o.pulse.seq),
+    .decision_stamp   (tree_all_decision_o.pulse.stamp),
+    .decision_time    (tree_all_decision_o.pulse.time_stamp),
+    .decision_baseline(tree_all_decision_o.pulse.baseline),
+    .busy             (tree_regs_busy_o)
 );
