@@ -41,8 +41,11 @@ list).
        accumulated, and its record takes the wrong channel, time and
        threshold.
      - high
-     - Every tree carries its pulse's context through every stage, and the
-       record is built from the last tree's own context.
+     - Every tree carries its pulse's features through every stage. The last
+       tree of each pulse writes the rest of its record (channel, stamp,
+       time, baseline, sequence) into its own slot of a fixed-delay memory,
+       read one edge before the decision, so the record is built from the
+       last tree's own context.
      - back_to_back at T = 1, 2, 4, 32 and 64
    * - 3
      - T below 4 with a four-cycle occupancy floor. At T = 1 the wait bound is
