@@ -1,0 +1,272 @@
+// ============================================================================
+// cm_tb_axi_mem.sv : AXI4 write slave with sparse memory and delays
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module cm_tb_axi_mem
+  import cm_pkg::*;
+  import cm_tb_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  awlock,
+    input  logic [           3:0] awcache,
+    input  logic [           2:0] awprot,
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [AXI_STRB_W-1:0] wstrb,
+    input  logic                  wlast,
+    input  logic                  wvalid,
+    output logic                  wready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
+    output logic                  bvalid,
+    input  logic                  bready
+);
+
+  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  int          awready_percent = 100;
+  int          wready_percent  = 100;
+  int          bdelay_max      = 0;
+  int          outstanding_max = 8;
+
+  // Ring bounds per ID, checked on every burst when size is not 0
+  int unsigned ring_base[2];
+  int unsigned ring_size[2];
+
+  // Error response on the burst of a given number on an ID (counted from reset)
+  int          error_id    = -1;
+  int          error_burst = -1;
+  logic [1:0]  error_resp  = RESP_SLVERR;
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  int unsigned bursts;
+  int unsigned beats;
+  int unsigned errors_sent;
+  int unsigned burst_count[16];
+  int unsigned max_outstanding;
+  int unsigned aw_stalls;
+  int unsigned w_stalls;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned addr;
+    int unsigned len;
+    logic [1:0]  resp;
+  } burst_t;
+
+  typedef struct {
+    int unsigned id;
+    logic [1:0]  resp;
+    longint      due;
+  } response_t;
+
+  burst_t    aw_queue[$];
+  response_t b_queue [$];
+  int unsigned beat;
+  int unsigned prng;
+
+  function automatic void configure_delays(int unsigned new_seed, int aw_percent, int w_percent,
+                                           int b_max);
+    prng            = new_seed;
+    awready_percent = aw_percent;
+    wready_percent  = w_percent;
+    bdelay_max      = b_max;
+  endfunction
+
+  function automatic void inject_error(int id, int burst, logic [1:0] resp);
+    error_id    = id;
+    error_burst = burst;
+    error_resp  = resp;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return prng_range(prng, 0, 99) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Channel checks and memory
+  // ==========================================================================
+  logic                  aw_pending;
+  logic [AXI_ID_W-1:0]   aw_hold_id;
+  logic [AXI_ADDR_W-1:0] aw_hold_addr;
+  logic [AXI_LEN_W-1:0]  aw_hold_len;
+  logic                  w_pending;
+  logic [AXI_DATA_W-1:0] w_hold_data;
+  logic                  w_hold_last;
+  logic                  b_pending;
+
+  initial begin
+    awready = 1'b0;
+    wready  = 1'b0;
+    bvalid  = 1'b0;
+    bid     = '0;
+    bresp   = '0;
+    prng    = 1;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        if (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0) begin
+          tb_error($sformatf("AXI: valid or bready not low during reset (awvalid %b wvalid %b bready %b)",
+                             awvalid, wvalid, bready));
+        end
+        aw_queue.delete();
+        b_queue.delete();
+        beat       = 0;
+        aw_pending = 1'b0;
+        w_pending  = 1'b0;
+        b_pending  = 1'b0;
+        foreach (burst_count[id]) burst_count[id] = 0;
+        #(AT_DRIVE);
+        awready = 1'b0;
+        wready  = 1'b0;
+        bvalid  = 1'b0;
+        continue;
+      end
+      sample_edge();
+      #(AT_DRIVE);
+      drive_next();
+    end
+  end
+
+  task automatic sample_edge();
+    // AW channel
+    if (aw_pending && !(awvalid === 1'b1 && awid == aw_hold_id && awaddr == aw_hold_addr
+                        && awlen == aw_hold_len)) begin
+      tb_error("AXI: AW payload changed or valid dropped before AWREADY");
+    end
+    aw_pending = 1'b0;
+    if (awvalid === 1'b1) begin
+      if (awready) begin
+        accept_aw();
+      end else begin
+        aw_pending   = 1'b1;
+        aw_hold_id   = awid;
+        aw_hold_addr = awaddr;
+        aw_hold_len  = awlen;
+        aw_stalls++;
+      end
+    end
+
+    // W channel
+    if (w_pending && !(wvalid === 1'b1 && wdata === w_hold_data && wlast === w_hold_last)) begin
+      tb_error("AXI: W payload changed or valid dropped before WREADY");
+    end
+    w_pending = 1'b0;
+    if (wvalid === 1'b1) begin
+      if (wready) begin
+        accept_w();
+      end else begin
+        w_pending   = 1'b1;
+        w_hold_data = wdata;
+        w_hold_last = wlast;
+        w_stalls++;
+      end
+    end
+
+    // B channel
+    if (bvalid && bready === 1'b1) begin
+      void'(b_queue.pop_front());
+      b_pending = 1'b0;
+    end
+  endtask
+
+  function automatic void accept_aw();
+    burst_t burst;
+    int unsigned bytes;
+    int unsigned id;
+    id          = int'(awid);
+    burst.id    = id;
+    burst.addr  = awaddr;
+    burst.len   = int'(awlen);
+    burst.resp  = RESP_OKAY;
+    bytes       = (burst.len + 1) * 8;
+    if (id == error_id && int'(burst_count[id]) == error_burst) begin
+      burst.resp = error_resp;
+      errors_sent++;
+    end
+    burst_count[id]++;
+    bursts++;
+
+    if (awsize !== 3'd3) tb_error($sformatf("AXI: AWSIZE %0d, expected 3", awsize));
+    if (awburst !== 2'd1) tb_error($sformatf("AXI: AWBURST %0d, expected INCR", awburst));
+    if (awlock !== 1'b0 || awcache !== 4'b0011 || awprot !== 3'b000) begin
+      tb_error($sformatf("AXI: AWLOCK %b AWCACHE %b AWPROT %b not the fixed values",
+                         awlock, awcache, awprot));
+    end
+    if (awlen > 15) tb_error($sformatf("AXI: AWLEN %0d above 15", awlen));
+    if (awaddr[2:0] != 3'b000) tb_error($sformatf("AXI: AWADDR 0x%08h not 8-byte aligned", awaddr));
+    if ((awaddr & 32'hFFF) + bytes > 32'h1000) begin
+      tb_error($sformatf("AXI: burst at 0x%08h of %0d beats crosses a 4 KB boundary", awaddr,
+                         burst.len + 1));
+    end
+    if (id > 1) tb_error($sformatf("AXI: AWID %0d is neither ring", id));
+    else if (ring_size[id] != 0) begin
+      if (awaddr < ring_base[id] || awaddr + bytes > ring_base[id] + ring_size[id]) begin
+        tb_error($sformatf("AXI: burst at 0x%08h of %0d beats leaves ring %0d (0x%08h + 0x%0h)",
+                           awaddr, burst.len + 1, id, ring_base[id], ring_size[id]));
+      end
+    end
+    aw_queue.push_back(burst);
+    if (aw_queue.size() + b_queue.size() > max_outstanding) begin
+      max_outstanding = aw_queue.size() + b_queue.size();
+    end
+  endfunction
+
+  function automatic void accept_w();
+    burst_t    burst;
+    response_t response;
+    if (aw_queue.size() == 0) begin
+      tb_error("AXI: W beat before its burst's AW handshake");
+      return;
+    end
+    burst = aw_queue[0];
+    if (wstrb !== 8'hFF) tb_error($sformatf("AXI: WSTRB 0x%02h, expected 0xFF", wstrb));
+    if (wlast !== (beat == burst.len)) begin
+      tb_error($sformatf("AXI: WLAST %b on beat %0d of a %0d-beat burst at 0x%08h", wlast, beat,
+                         burst.len + 1, burst.addr));
+    end
+    if (burst.resp == RESP_OKAY) tb_memory[(burst.addr >> 3) + beat] = wdata;
+    beats++;
+    if (beat == burst.len) begin
+      void'(aw_queue.pop_front());
+      beat          = 0;
+      response.id   = burst.id;
+      response.resp = burst.resp;
+      response.due  = tb_edge + 1 + (bdelay_max > 0 ? longint'(prng_range(prng, 0, bdelay_max)) : longint'(0));
+      b_queue.push_back(response);
+    end else begin
+      beat++;
+    end
+  endfunction
+
+  // Ready and response for the next edge; BVALID holds until taken
+  function automatic void drive_next();
+    int outstanding;
+    outstanding = aw_queue.size() + b_queue.size();
+    awready = outstanding < outstanding_max && chance(awready_percent);
+    wready  = aw_queue.size() > 0 && chance(wready_percent);
+    if (!b_pending && b_queue.size() > 0 && b_queue[0].due <= tb_edge + 1) b_pending = 1'b1;
+    bvalid = b_pending;
+    if (b_pending) begin
+      bid   = AXI_ID_W'(b_queue[0].id);
+      bresp = b_queue[0].resp;
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,1103 @@
+// ============================================================================
+// cm_tb_test.sv : top-level test sequences
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module cm_tb_test
+  import cm_pkg::*;
+  import cm_tb_pkg::*;
+();
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  string       outdir;
+  int          seed;
+  int unsigned prng;
+  int          tree_count;
+  int          latency;
+  longint      records_total;
+  bit          host_polling;
+  int          host_period;
+
+  localparam int unsigned RING_ADDR = 32'h0010_0000;
+
+  // ==========================================================================
+  // Time
+  // ==========================================================================
+  task automatic cycles(input int count);
+    repeat (count) @(posedge cm_tb.clk);
+  endtask
+
+  task automatic samples(input int count);
+    cycles(2 * count);
+  endtask
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  task automatic read_status(output int unsigned status);
+    cm_tb.u_apb.read_status(status);
+  endtask
+
+  // Polls STATUS until IDLE, reading the ring meanwhile when the host polls
+  task automatic wait_idle_body(input int limit, input string what);
+    int unsigned status;
+    longint      start;
+    longint      last_read;
+    start     = cm_tb.edges_total;
+    last_read = start;
+    forever begin
+      read_status(status);
+      if (status[STATUS_IDLE]) break;
+      if (cm_tb.edges_total - start > longint'(limit)) begin
+        tb_error($sformatf("STATUS.IDLE not set %0d cycles after %s (STATUS 0x%08h)", limit, what,
+                           status));
+        break;
+      end
+      if (host_polling && cm_tb.edges_total - last_read > longint'(host_period)) begin
+        cm_tb.u_ring.consume();
+        last_read = cm_tb.edges_total;
+      end
+      cycles(8);
+    end
+  endtask
+
+  task automatic wait_calc();
+    int unsigned status;
+    longint      start;
+    start = cm_tb.edges_total;
+    do begin
+      read_status(status);
+      if (cm_tb.edges_total - start > 200) begin
+        tb_error("STATUS.CALC_BUSY still set 200 cycles after a change");
+        break;
+      end
+    end while (status[STATUS_CALC_BUSY]);
+  endtask
+
+  // ==========================================================================
+  // Set-up
+  // ==========================================================================
+  // After reset: the histogram sweep holds IDLE low for 4,096 cycles
+  task automatic boot_body();
+    wait_idle_body(6000, "reset");
+    records_total = 0;
+    tree_count    = 1;
+    latency       = 1024;
+  endtask
+
+  task automatic generator_defaults();
+    pg_set(-1, "rate_cps", 0.0);
+    pg_set(-1, "baseline", 1000.0);
+    pg_set(-1, "noise_rms", 2.0);
+    pg_set(-1, "amp_min", 300.0);
+    pg_set(-1, "amp_max", 5000.0);
+    pg_set(-1, "polarity", 0.0);
+    pg_set(-1, "neutron_fraction", 0.5);
+  endtask
+
+  task automatic enable_channels(input bit [NUM_CHANNELS-1:0] mask);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (mask[ch]) cm_tb.u_apb.write(ch_reg(ch, CH_CTRL), 'h241);
+    end
+  endtask
+
+  // Model file: one APB write a line, `ADDR DATA` in hex, '#' comments
+  task automatic load_model_body(input string name);
+    string       path;
+    string       line;
+    int          file;
+    int          count;
+    int unsigned addr;
+    int unsigned data;
+    bit          error;
+    path = {"dv/tests/cases/", name};
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      tb_error($sformatf("model file %s cannot be opened", path));
+      return;
+    end
+    count = 0;
+    while ($fgets(line, file) != 0) begin
+      int hash;
+      hash = -1;
+      for (int index = 0; index < line.len(); index++) begin
+        if (line[index] == "#") begin
+          hash = index;
+          break;
+        end
+      end
+      if (hash >= 0) line = line.substr(0, hash - 1);
+      if ($sscanf(line, "%h %h", addr, data) == 2) begin
+        cm_tb.u_apb.write_known(int'(addr), data, 'hF, 1'b1, error);
+        if (error) tb_error($sformatf("%s: write 0x%04h <- 0x%08h refused", name, addr, data));
+        if (addr == REG_MODEL && !error) tree_count = int'(data & 'h7F);
+        count++;
+      end
+    end
+    $fclose(file);
+    if (count == 0) tb_error($sformatf("model file %s holds no write", path));
+    tb_note($sformatf("model %s: %0d writes, T = %0d", name, count, tree_count));
+  endtask
+
+  // First random-tree model with at least `trees` trees
+  task automatic load_random_model(input int trees);
+    int    sizes[6] = '{trees, 8, 16, 32, 48, 64};
+    string name;
+    for (int index = 0; index < 6; index++) begin
+      int file;
+      if (sizes[index] < trees) continue;
+      name = $sformatf("model_random_T%0d.apb", sizes[index]);
+      file = $fopen({"dv/tests/cases/", name}, "r");
+      if (file != 0) begin
+        $fclose(file);
+        load_model(name);
+        set_trees(trees);
+        return;
+      end
+    end
+    tb_error($sformatf("no random-tree model with %0d or more trees in dv/tests/cases", trees));
+  endtask
+
+  task automatic set_trees(input int trees);
+    cm_tb.u_apb.write(REG_MODEL, trees);
+    tree_count = trees;
+  endtask
+
+  function automatic int engine_wait_bound(int trees);
+    return 15 * trees + (trees - 1 > 2 ? trees - 1 : 2);
+  endfunction
+
+  // LATENCY raised to LATENCY_MIN where the settings need it
+  task automatic safe_latency_body();
+    int unsigned minimum;
+    int unsigned current;
+    wait_calc();
+    cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
+    cm_tb.u_apb.read_ok(REG_LATENCY, current);
+    latency = int'(current);
+    if (current < minimum) begin
+      cm_tb.u_apb.write(REG_LATENCY, minimum);
+      latency = int'(minimum);
+    end
+    tb_note($sformatf("LATENCY %0d, LATENCY_MIN %0d, T %0d", latency, minimum, tree_count));
+  endtask
+
+  task automatic start_run_body();
+    cm_tb.u_ring.begin_run();
+    cm_tb.u_apb.write(REG_ENGINE_BUSY, 0);
+    cm_tb.u_apb.write(REG_WAIT_MAX, 0);
+    wait_calc();
+    cm_tb.u_apb.write(REG_CTRL, 1);
+  endtask
+
+  // ==========================================================================
+  // End of a run
+  // ==========================================================================
+  task automatic stop_run_body(input string label, input bit drops_allowed);
+    int unsigned late;
+    cm_tb.u_apb.write(REG_CTRL, 0);
+    wait_idle_body(latency + 20000, $sformatf("%s: RUN cleared", label));
+    cycles(8);
+    if (cm_tb.u_strobes.pending() != 0) begin
+      tb_error($sformatf("%s: %0d expected strobes still outstanding at IDLE", label,
+                         cm_tb.u_strobes.pending()));
+    end
+    cm_tb.u_ring.check(label, drops_allowed);
+    records_total += longint'(cm_tb.u_ring.model_records);
+    check_engine(label);
+    check_counters(label);
+    cm_tb.u_apb.read_ok(REG_LATE_COUNT, late);
+    if (late != 0) tb_error($sformatf("%s: LATE_COUNT %0d", label, late));
+  endtask
+
+  task automatic check_engine(input string label);
+    int unsigned wait_max;
+    int unsigned busy;
+    int unsigned edges;
+    int          bound;
+    cm_tb.u_apb.read_ok(REG_WAIT_MAX, wait_max);
+    cm_tb.u_apb.read_ok(REG_ENGINE_BUSY, busy);
+    cm_tb.u_apb.read_ok(REG_ENGINE_CYCLES, edges);
+    bound = engine_wait_bound(tree_count);
+    $display("ENGINE %s: T %0d, %0d pulses, ENGINE_BUSY %0d, ENGINE_CYCLES %0d, utilization %0.2f%%, WAIT_MAX %0d (model %0d, bound W %0d)",
+             label, tree_count, cm_tb.u_ring.model_records, busy, edges,
+             edges == 0 ? 0.0 : 100.0 * real'(busy) / real'(edges), wait_max,
+             cm_tb.u_ring.wait_max, bound);
+    if (wait_max > bound) tb_error($sformatf("%s: WAIT_MAX %0d above W = %0d", label, wait_max, bound));
+    if (cm_tb.u_ring.model_records > 0 && longint'(wait_max) != cm_tb.u_ring.wait_max) begin
+      tb_error($sformatf("%s: WAIT_MAX %0d, model's largest wait %0d", label, wait_max,
+                         cm_tb.u_ring.wait_max));
+    end
+    if (busy != tree_count * cm_tb.u_ring.model_records) begin
+      tb_error($sformatf("%s: ENGINE_BUSY %0d, expected T x pulses = %0d", label, busy,
+                         tree_count * cm_tb.u_ring.model_records));
+    end
+    if (edges < busy) tb_error($sformatf("%s: ENGINE_CYCLES %0d below ENGINE_BUSY", label, edges));
+  endtask
+
+  // Per-channel counters against the model; every trigger has one decision
+  task automatic check_counters(input string label);
+    string       names[4] = '{"CH_TRIGGERS", "CH_LOSSES", "CH_OVERRUNS", "CH_UNDERRUNS"};
+    int unsigned value;
+    int unsigned expected;
+    longint      triggers;
+    longint      losses;
+    triggers = 0;
+    losses   = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int which = 0; which < 4; which++) begin
+        cm_tb.u_apb.read_ok(ch_reg(ch, CH_TRIGGERS + 4 * which), value);
+        expected = cm_model_counter(ch, which);
+        if (value != expected) begin
+          tb_error($sformatf("%s: channel %0d %s %0d, model %0d", label, ch, names[which], value,
+                             expected));
+        end
+        if (which == 0) triggers += longint'(value);
+        if (which == 1) losses += longint'(value);
+      end
+    end
+    if (triggers != records_total) begin
+      tb_error($sformatf("%s: %0d triggers but %0d model records", label, triggers, records_total));
+    end
+    tb_note($sformatf("%s: %0d triggers, %0d dead-time losses", label, triggers, losses));
+  endtask
+
+  task automatic expect_irq_bits(input int unsigned bits, input string label);
+    int unsigned status;
+    cm_tb.u_apb.read_ok(REG_IRQ_STATUS, status);
+    if ((status & bits) != bits) begin
+      tb_error($sformatf("%s: IRQ_STATUS 0x%04h lacks causes 0x%04h", label, status, bits));
+    end
+  endtask
+
+  function automatic void fire(int ch, real delay, real amplitude, int neutron);
+    pg_pulse(ch, delay, amplitude, neutron);
+  endfunction
+
+  function automatic int coin();
+    return int'(prng_next(prng) & 1);
+  endfunction
+
+  function automatic real amplitude(int low, int high);
+    return real'(prng_range(prng, low, high));
+  endfunction
+
+  // Host reads the ring in the background at the given period
+  task automatic host_start(input int period);
+    host_period  = period;
+    host_polling = 1'b1;
+    fork
+      begin
+        while (host_polling) begin
+          cycles(host_period);
+          if (host_polling) cm_tb.u_ring.consume();
+        end
+      end
+    join_none
+  endtask
+
+  task automatic host_stop();
+    host_polling = 1'b0;
+  endtask
+
+  // Ratio log must have lines once the run is over
+  task automatic check_log(input string path, input string what);
+    int    file;
+    int    lines;
+    string line;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      tb_error($sformatf("%s %s was not written", what, path));
+      return;
+    end
+    lines = 0;
+    while ($fgets(line, file) != 0) lines++;
+    $fclose(file);
+    if (lines == 0) tb_error($sformatf("%s %s is empty", what, path));
+    tb_note($sformatf("%s %s: %0d lines", what, path, lines));
+  endtask
+
+  // ==========================================================================
+  // One channel pair
+  // ==========================================================================
+  task automatic one_pair(input string label, input string model, input int trees,
+                          input bit ratios);
+    string ratio_path;
+    string record_path;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    if (ratios) begin
+      ratio_path = {outdir, "/ratios.log"};
+      record_path = {outdir, "/records.log"};
+      cm_model_ratio_log(ratio_path);
+      cm_tb.u_ring.records_log = $fopen(record_path, "w");
+    end
+    enable_channels(16'h0003);
+    if (model == "") load_random_model(trees);
+    else load_model(model);
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 60, 60, 12);
+    start_run();
+    host_start(6000);
+    samples(80);
+
+    // Single pulses
+    for (int index = 0; index < 24; index++) begin
+      fire(index % 2, 1.0, amplitude(250, 6000), coin());
+      samples(prng_range(prng, 150, 260));
+    end
+
+    // Both channels close together
+    for (int index = 0; index < 16; index++) begin
+      int offset;
+      offset = prng_range(prng, 0, 6);
+      fire(0, 1.0, amplitude(250, 6000), coin());
+      fire(1, 1.0 + offset, amplitude(250, 6000), coin());
+      samples(prng_range(prng, 200, 300));
+    end
+
+    // Random arrivals
+    if (ratios) begin
+      pg_set(0, "rate_cps", 150.0e3);
+      pg_set(1, "rate_cps", 150.0e3);
+      samples(40000);
+      pg_set(-1, "rate_cps", 0.0);
+      samples(400);
+    end
+
+    host_stop();
+    stop_run(label, 1'b0);
+
+    if (ratios) begin
+      cm_model_ratio_log("");
+      $fclose(cm_tb.u_ring.records_log);
+      cm_tb.u_ring.records_log = 0;
+      check_log(ratio_path, "ratio log");
+      check_log(record_path, "record log");
+    end
+  endtask
+
+  // ==========================================================================
+  // Engine back to back
+  // ==========================================================================
+  task automatic back_to_back(input int trees);
+    int spacing;
+    int dead;
+    int order[NUM_CHANNELS];
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    load_random_model(trees);
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 2);
+    start_run();
+    host_start(8000);
+    samples(80);
+
+    // Triggers T cycles apart keep the engine issuing every cycle
+    spacing = (trees + 1) / 2;
+    dead = (engine_wait_bound(trees) + 2) / 2;
+    if (dead < 64) dead = 64;
+    if ((latency + 15) / 16 > dead) dead = (latency + 15) / 16;
+    foreach (order[ch]) order[ch] = ch;
+    for (int round = 0; round < 6; round++) begin
+      for (int index = NUM_CHANNELS - 1; index > 0; index--) begin
+        int other;
+        int swap;
+        other = prng_range(prng, 0, index);
+        swap = order[index];
+        order[index] = order[other];
+        order[other] = swap;
+      end
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        fire(order[index], 1.0 + index * spacing, amplitude(300, 6000), coin());
+      end
+      samples(NUM_CHANNELS * spacing + dead + 120);
+    end
+
+    host_stop();
+    // At T below 8 records leave the engine faster than 40-byte entries
+    // reach the bus, so the event queue may drop; each drop must be counted.
+    stop_run($sformatf("back_to_back_T%0d", trees), trees < 8);
+  endtask
+
+  // ==========================================================================
+  // Sixteen channels at L = LATENCY_MIN
+  // ==========================================================================
+  task automatic all_channels_lmin(input int trees);
+    int unsigned minimum;
+    int          expected;
+    int          dead;
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 0.0);
+    cm_tb.u_adc.set_phase('0);
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    load_random_model(trees);
+    wait_calc();
+    cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
+    expected = 2 + (2 * (64 - 8) + 102) + engine_wait_bound(trees) + (trees - 1 + 28) + 3;
+    tb_note($sformatf("LATENCY_MIN %0d, from the specification's parts %0d", minimum, expected));
+    if (minimum != expected) tb_error($sformatf("LATENCY_MIN %0d, expected %0d", minimum, expected));
+    cm_tb.u_apb.write_refused(REG_LATENCY, minimum - 1, 'hF);
+    cm_tb.u_apb.write(REG_LATENCY, minimum);
+    cm_tb.u_apb.read_expect(REG_LATENCY, minimum, "LATENCY");
+    latency = int'(minimum);
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 2);
+    start_run();
+    host_start(8000);
+    samples(80);
+
+    dead = (engine_wait_bound(trees) + 2) / 2;
+    if (dead < 64) dead = 64;
+    for (int round = 0; round < 5; round++) begin
+      real height;
+      height = amplitude(400, 6000);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) fire(ch, 1.0, height, coin());
+      samples(dead + 200);
+    end
+
+    host_stop();
+    stop_run("all_channels_lmin", trees < 8);
+  endtask
+
+  // ==========================================================================
+  // Sync loads with pulses in flight
+  // ==========================================================================
+  task automatic sync_in_flight();
+    longint value;
+    boot();
+    generator_defaults();
+    pg_set(3, "tau_rise", 4.0);
+    cm_tb.u_adc.set_phase(16'h0005);
+    cm_tb.u_adc.start();
+    enable_channels(16'h000F);
+    cm_tb.u_apb.write(ch_reg(2, CH_GATE1), 'h04001810);
+    cm_tb.u_apb.write(ch_reg(3, CH_GATE1), 'hF0001810);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 6);
+
+    // Near the wrap, so that later pulses carry times on both sides of it
+    value = 64'h1_0000_0000_0000 - 3000;
+    cm_tb.u_apb.write(REG_SYNC_LO, value[31:0]);
+    cm_tb.u_apb.write(REG_SYNC_HI, 32'(value[47:32]));
+    start_run();
+    host_start(6000);
+    samples(80);
+
+    for (int index = 0; index < 40; index++) begin
+      int ch;
+      real height;
+      ch = index % 4;
+      height = (index % 3 == 0) ? amplitude(110, 220) : amplitude(300, 9000);
+      fire(ch, 1.0, height, coin());
+      if (index % 8 == 3) begin
+        samples(20);
+        cm_tb.pulse_sync(3);
+        samples(prng_range(prng, 100, 160));
+      end else begin
+        samples(prng_range(prng, 110, 180));
+      end
+      if (index == 20) begin
+        value = 64'h1_0000_0000_0000 - 700;
+        cm_tb.u_apb.write(REG_SYNC_LO, value[31:0]);
+      end
+    end
+
+    host_stop();
+    stop_run("sync_in_flight", 1'b0);
+  endtask
+
+  // ==========================================================================
+  // Releases on one edge
+  // ==========================================================================
+  task automatic same_cycle_release();
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 0.0);
+    cm_tb.u_adc.set_phase('0);
+    cm_tb.u_adc.start();
+    enable_channels(16'h00FF);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 80, 80, 4);
+    start_run();
+    host_start(6000);
+    samples(80);
+
+    for (int round = 0; round < 8; round++) begin
+      int first;
+      int count;
+      first = prng_range(prng, 0, 4);
+      count = prng_range(prng, 2, 4);
+      for (int ch = first; ch < first + count; ch++) fire(ch, 1.0, 2000.0 + 500 * round, coin());
+      samples(300);
+    end
+
+    host_stop();
+    stop_run("same_cycle_release", 1'b0);
+    if (cm_tb.u_strobes.multi_edges == 0) tb_error("no edge carried two or more strobes");
+    tb_note($sformatf("%0d edges carried two or more strobes", cm_tb.u_strobes.multi_edges));
+  endtask
+
+  // ==========================================================================
+  // Corner pulses
+  // ==========================================================================
+  task automatic corner_pulses();
+    boot();
+    generator_defaults();
+    pg_set(4, "undershoot", 1.0);
+    pg_set(5, "wander_amp", 150.0);
+    pg_set(5, "wander_period", 3000.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h00FF);
+    cm_tb.u_apb.write(ch_reg(1, CH_DEAD_TIME), 100);
+    cm_tb.u_apb.write(ch_reg(2, CH_GATE0), 'h10FF2010);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 6);
+    start_run();
+    host_start(6000);
+    samples(80);
+
+    for (int round = 0; round < 4; round++) begin
+      // Pile-up inside the long gate
+      fire(0, 1.0, amplitude(1000, 4000), coin());
+      fire(0, 1.0 + 12 + 10 * round, amplitude(800, 3000), coin());
+
+      // Second pulse just before the end of a 100-sample dead time
+      fire(1, 1.0, amplitude(1500, 4000), coin());
+      fire(1, 1.0 + 96 + round, amplitude(1500, 4000), coin());
+
+      // Longest gate, largest pre-trigger, second pulse at the end of the dead time
+      fire(2, 1.0, amplitude(1500, 4000), coin());
+      fire(2, 1.0 + 254 + round, amplitude(1500, 4000), coin());
+
+      // Saturated pulse
+      fire(3, 1.0, 20000.0, coin());
+
+      // Small pulse on the undershoot of a large one
+      fire(4, 1.0, 9000.0, coin());
+      fire(4, 1.0 + 70 + 6 * round, amplitude(130, 250), coin());
+
+      // Baseline wander
+      fire(5, 1.0, amplitude(300, 4000), coin());
+
+      // Overrun and underrun, once quiet and once inside a pulse
+      fire(6, 1.0, amplitude(500, 4000), coin());
+      fire(7, 1.0, amplitude(500, 4000), coin());
+      samples(20);
+      cm_tb.u_adc.inject_overrun(6);
+      cm_tb.u_adc.inject_underrun(7);
+      samples(200);
+      cm_tb.u_adc.inject_overrun(6);
+      cm_tb.u_adc.inject_underrun(7);
+      samples(400);
+
+      // Third pulse with the baseline after the lost one
+      fire(1, 1.0, amplitude(800, 3000), coin());
+      samples(300);
+    end
+
+    host_stop();
+    stop_run("corner_pulses", 1'b0);
+    expect_irq_bits((1 << IRQ_OVERRUN) | (1 << IRQ_UNDERRUN) | (1 << IRQ_LOSS), "corner_pulses");
+    if (cm_tb.u_strobes.per_class[CLASS_PILEUP] == 0) tb_error("corner_pulses: no pile-up decision");
+    if (cm_tb.u_strobes.per_class[CLASS_SATURATED] == 0) tb_error("corner_pulses: no saturated decision");
+    if (cm_model_counter(1, 1) == 0) tb_error("corner_pulses: no dead-time loss on channel 1");
+    if (cm_model_counter(6, 2) == 0) tb_error("corner_pulses: no overrun counted on channel 6");
+    if (cm_model_counter(7, 3) == 0) tb_error("corner_pulses: no underrun counted on channel 7");
+    tb_note($sformatf("corner_pulses: %0d records with a negative tail, %0d with an underrun",
+                      cm_tb.u_ring.flag_count[FLAG_NEG_TAIL], cm_tb.u_ring.flag_count[FLAG_UNDERRUN]));
+    if (cm_tb.u_ring.flag_count[FLAG_NEG_TAIL] == 0) tb_error("corner_pulses: no negative tail");
+  endtask
+
+  // ==========================================================================
+  // Configuration refused while running
+  // ==========================================================================
+  task automatic reset_values();
+    int unsigned ring_regs[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int unsigned channel_regs[16] = '{'h00000240, 'h3FFF0000, 'h00320064, 'h00000064, 0, 64,
+                                      'h08401008, 'h80001810, 'h00080100, 0, 0, 'h00000249,
+                                      0, 0, 0, 0};
+    cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00010000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
+    cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
+    cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
+    cm_tb.u_apb.read_expect(REG_LATENCY_MIN, 50, "LATENCY_MIN");
+    cm_tb.u_apb.read_expect(REG_MODEL, 1, "MODEL");
+    cm_tb.u_apb.read_expect(REG_BASE_SCORE, 0, "BASE_SCORE");
+    cm_tb.u_apb.read_expect(REG_SYNC_LO, 0, "SYNC_LO");
+    cm_tb.u_apb.read_expect(REG_SYNC_HI, 0, "SYNC_HI");
+    cm_tb.u_apb.read_expect(REG_IRQ_STATUS, 0, "IRQ_STATUS");
+    cm_tb.u_apb.read_expect(REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    cm_tb.u_apb.read_expect(REG_ENGINE_BUSY, 0, "ENGINE_BUSY");
+    cm_tb.u_apb.read_expect(REG_WAIT_MAX, 0, "WAIT_MAX");
+    cm_tb.u_apb.read_expect(REG_LATE_COUNT, 0, "LATE_COUNT");
+    cm_tb.u_apb.read_expect(REG_FAB_DROP_EVENT, 0, "FAB_DROP_EVENT");
+    cm_tb.u_apb.read_expect(REG_FAB_DROP_WAVE, 0, "FAB_DROP_WAVE");
+    cm_tb.u_apb.read_expect(REG_FAB_DROP_HIST, 0, "FAB_DROP_HIST");
+    cm_tb.u_apb.read_expect(REG_HIST_CTRL, 0, "HIST_CTRL after the reset sweep");
+    cm_tb.u_apb.read_expect(REG_HIST_SCORE, 0, "HIST_SCORE");
+    cm_tb.u_apb.read_expect(REG_HIST_ENERGY, 0, "HIST_ENERGY");
+    cm_tb.u_apb.read_expect(REG_HIST_DROPS, 0, "HIST_DROPS");
+    for (int ring = 0; ring < 2; ring++) begin
+      for (int index = 0; index < 8; index++) begin
+        cm_tb.u_apb.read_expect(RING_EVENT + 'h40 * ring + 4 * index, ring_regs[index],
+                                $sformatf("ring %0d register +0x%02h", ring, 4 * index));
+      end
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int index = 0; index < 16; index++) begin
+        cm_tb.u_apb.read_expect(ch_reg(ch, 4 * index), channel_regs[index],
+                                $sformatf("channel %0d register +0x%02h", ch, 4 * index));
+      end
+    end
+  endtask
+
+  task automatic refused_accesses();
+    int unsigned unmapped[6] = '{'h0064, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
+    // Unmapped reads and writes
+    foreach (unmapped[index]) begin
+      cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);
+      cm_tb.u_apb.write_refused(int'(unmapped[index]), 0, 'hF);
+    end
+
+    // Read-only register, fields out of range, partial model write
+    cm_tb.u_apb.write_refused(REG_ID, 0, 'hF);
+    cm_tb.u_apb.write_refused(REG_MODEL, 0, 'hF);
+    cm_tb.u_apb.write_refused(REG_MODEL, 65, 'hF);
+    cm_tb.u_apb.write_refused(ch_reg(0, CH_GATE0), 'h08401011, 'hF);
+    cm_tb.u_apb.write_refused(MODEL_WINDOW, 0, 'h3);
+    cm_tb.u_apb.write_refused(MODEL_WINDOW + MODEL_LEAF_OFFSET, 0, 'h1);
+    cm_tb.u_apb.write_refused(RING_EVENT + RING_CTRL, 1, 'hF);
+  endtask
+
+  task automatic config_while_running();
+    int unsigned status;
+    boot();
+    reset_values();
+    refused_accesses();
+
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 6);
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 'h1FFF);
+    start_run();
+    samples(80);
+
+    // Running: every timing or classification write refused
+    for (int index = 0; index < 6; index++) begin
+      fire(index % 2, 1.0, amplitude(400, 5000), coin());
+      samples(30);
+      case (index)
+        0: cm_tb.u_apb.write_refused(ch_reg(0, CH_GATE0), 'h08401008, 'hF);
+        1: cm_tb.u_apb.write_refused(MODEL_WINDOW, 0, 'hF);
+        2: cm_tb.u_apb.write_refused(ch_reg(1, CH_TRIGGER), 'h00320064, 'hF);
+        3: cm_tb.u_apb.write_refused(REG_LATENCY, 2000, 'hF);
+        4: cm_tb.u_apb.write_refused(REG_MODEL, 1, 'hF);
+        default: cm_tb.u_apb.write_refused(ch_reg(0, CH_SCORE_THRESHOLD), 5, 'hF);
+      endcase
+      cm_tb.u_apb.read_error_expect(MODEL_WINDOW + 4, 1'b0);
+      samples(200);
+    end
+    expect_irq_bits(1 << IRQ_CFG_ERROR, "refused write while running");
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_CFG_ERROR);
+
+    // Writable at any time
+    cm_tb.u_apb.write(ch_reg(0, CH_SINKS), CH_SINKS_RESET);
+    cm_tb.u_apb.write(RING_EVENT + RING_WMARK, 0);
+    cm_tb.u_apb.write(REG_IRQ_ENABLE, 0);
+
+    // Draining: RUN clear with pulses still in flight
+    fire(0, 1.0, amplitude(400, 5000), coin());
+    fire(1, 3.0, amplitude(400, 5000), coin());
+    samples(40);
+    cm_tb.u_apb.write(REG_CTRL, 0);
+    read_status(status);
+    if (status[STATUS_IDLE]) tb_error("STATUS.IDLE set with pulses in flight after RUN cleared");
+    cm_tb.u_apb.write_refused(ch_reg(0, CH_GATE0), 'h08401008, 'hF);
+    cm_tb.u_apb.write_refused(MODEL_WINDOW + MODEL_LEAF_OFFSET, 0, 'hF);
+    cm_tb.u_apb.write_refused(ch_reg(1, CH_DEAD_TIME), 10, 'hF);
+    expect_irq_bits(1 << IRQ_CFG_ERROR, "refused write while draining");
+
+    stop_run("config_while_running", 1'b0);
+
+    // Idle again: the same writes are accepted
+    cm_tb.u_apb.write(ch_reg(0, CH_GATE0), 'h08401008);
+    cm_tb.u_apb.write(ch_reg(1, CH_DEAD_TIME), 0);
+  endtask
+
+  // ==========================================================================
+  // Event ring stress
+  // ==========================================================================
+  task automatic ring_full();
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h000F);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h100);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 50, 50, 10);
+    start_run();
+    host_start(5000);
+    samples(80);
+    for (int index = 0; index < 120; index++) begin
+      fire(index % 4, 1.0, amplitude(300, 5000), coin());
+      samples(prng_range(prng, 60, 90));
+    end
+    host_stop();
+    stop_run("ring_full", 1'b1);
+    if (cm_tb.u_ring.missing == 0) tb_error("ring_full: the ring never filled");
+    expect_irq_bits(1 << IRQ_EVENT_DROP, "ring_full");
+  endtask
+
+  task automatic ring_error();
+    int unsigned base;
+    int unsigned value;
+    logic [1:0]  responses[2] = '{2'b10, 2'b11};
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    load_model("model_one_tree.apb");
+    safe_latency();
+
+    // The first entry straddles a 4 KB boundary, so it takes two bursts
+    base = 32'h0020_0FF0;
+    cm_tb.u_ring.configure(base, 'h1000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 6);
+
+    for (int run = 0; run < 3; run++) begin
+      string label;
+      label = $sformatf("ring_error run %0d", run);
+      if (run < 2) cm_tb.u_axi.inject_error(0, int'(cm_tb.u_axi.burst_count[0]) + 1, responses[run]);
+      else cm_tb.u_axi.inject_error(-1, -1, 2'b00);
+      start_run();
+      samples(80);
+      for (int index = 0; index < 12; index++) begin
+        fire(index % 2, 1.0, amplitude(300, 5000), coin());
+        samples(prng_range(prng, 120, 200));
+      end
+      if (run < 2) begin
+        cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+        if (!value[RING_ST_STOPPED]) tb_error($sformatf("%s: RING_STATUS 0x%02h not STOPPED", label, value));
+        if (value[5:4] != responses[run]) begin
+          tb_error($sformatf("%s: RING_STATUS error response %0d, expected %0d", label, value[5:4],
+                             responses[run]));
+        end
+        cm_tb.u_apb.read_ok(REG_STATUS, value);
+        if (!value[STATUS_EVENT_STOPPED]) tb_error($sformatf("%s: STATUS.EVENT_STOPPED clear", label));
+        expect_irq_bits(1 << IRQ_EVENT_ERROR, label);
+      end
+      stop_run(label, run < 2);
+      if (run < 2) begin
+        if (cm_tb.u_ring.missing == 0) tb_error($sformatf("%s: nothing was dropped", label));
+        cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_EVENT_ERROR);
+        cm_tb.u_ring.restart();
+        cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+        if (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED]) begin
+          tb_error($sformatf("%s: RING_STATUS 0x%02h after the restart", label, value));
+        end
+        cm_tb.u_apb.read_ok(RING_EVENT + RING_WPTR, value);
+        if (value != cm_tb.u_ring.read_ptr) begin
+          tb_error($sformatf("%s: RING_WPTR 0x%0h after the restart, RING_RPTR 0x%0h", label, value,
+                             cm_tb.u_ring.read_ptr));
+        end
+      end
+    end
+    if (cm_tb.u_axi.errors_sent != 2) tb_error($sformatf("ring_error: %0d error responses sent, 2 planned",
+                                                        cm_tb.u_axi.errors_sent));
+  endtask
+
+  task automatic reset_under_traffic();
+    for (int pass = 0; pass < 2; pass++) begin
+      boot();
+      generator_defaults();
+      cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+      cm_tb.u_adc.start();
+      enable_channels(16'h0003);
+      load_model("model_one_tree.apb");
+      safe_latency();
+      cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+      cm_tb.u_axi.configure_delays(prng_next(prng), 40, 40, 20);
+      start_run();
+      samples(80);
+      if (pass == 0) begin
+        // Traffic until a burst is part way through, then reset
+        pg_set(0, "rate_cps", 2.0e6);
+        pg_set(1, "rate_cps", 2.0e6);
+        samples(3000);
+        while (cm_tb.u_axi.beat == 0) @(posedge cm_tb.clk);
+        tb_note($sformatf("reset with %0d bursts accepted, beat %0d of the current one",
+                          cm_tb.u_axi.bursts, cm_tb.u_axi.beat));
+        cm_tb.u_adc.drive_in_reset = 1'b1;
+        cm_tb.apply_reset(40);
+        cm_tb.u_adc.drive_in_reset = 1'b0;
+        pg_set(-1, "rate_cps", 0.0);
+      end else begin
+        host_start(6000);
+        for (int index = 0; index < 30; index++) begin
+          fire(index % 2, 1.0, amplitude(300, 5000), coin());
+          samples(prng_range(prng, 120, 200));
+        end
+        host_stop();
+        stop_run("reset_under_traffic", 1'b0);
+      end
+    end
+  endtask
+
+  task automatic watermark();
+    int unsigned value;
+    longint      start;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h1000);
+    cm_tb.u_apb.write(RING_EVENT + RING_WMARK, 3 * EVENT_BYTES);
+    cm_tb.u_apb.write(REG_IRQ_ENABLE, 1 << IRQ_EVENT_WATERMARK);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 80, 80, 4);
+    start_run();
+    samples(80);
+
+    // Two records stay below the mark
+    fire(0, 1.0, 2000.0, 0);
+    fire(1, 60.0, 2500.0, 1);
+    samples(200 + latency / 2);
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_WPTR, value);
+    if (value != 2 * EVENT_BYTES) tb_error($sformatf("watermark: RING_WPTR %0d after two records", value));
+    if (cm_tb.irq !== 1'b0) tb_error("watermark: irq_o high below the mark");
+
+    // The third reaches it
+    fire(0, 1.0, 3000.0, 1);
+    start = cm_tb.edges_total;
+    while (cm_tb.irq !== 1'b1 && cm_tb.edges_total - start < 4000) @(posedge cm_tb.clk);
+    if (cm_tb.irq !== 1'b1) tb_error("watermark: irq_o not raised at the mark");
+    expect_irq_bits(1 << IRQ_EVENT_WATERMARK, "watermark");
+
+    // Host reads the ring, then clears the cause
+    cm_tb.u_ring.consume();
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_EVENT_WATERMARK);
+    cycles(3);
+    if (cm_tb.irq !== 1'b0) tb_error("watermark: irq_o still high after the cause was cleared");
+    cm_tb.u_apb.read_ok(REG_IRQ_STATUS, value);
+    if (value[IRQ_EVENT_WATERMARK]) tb_error("watermark: cause still set after clearing");
+    stop_run("watermark", 1'b0);
+  endtask
+
+  // ==========================================================================
+  // Sustained rate
+  // ==========================================================================
+  task automatic sustained_rate(input int microseconds);
+    int unsigned busy;
+    int unsigned edges;
+    boot();
+    generator_defaults();
+    pg_set(-1, "amp_min", 200.0);
+    pg_set(-1, "amp_max", 4000.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    load_random_model(32);
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 90, 90, 4);
+    start_run();
+    host_start(10000);
+    samples(80);
+    pg_set(-1, "rate_cps", 1.0e6);
+    cycles(int'(longint'(microseconds) * 53333 / 100));
+    pg_set(-1, "rate_cps", 0.0);
+    samples(400);
+    host_stop();
+    stop_run("sustained_rate", 1'b0);
+  endtask
+
+  // ==========================================================================
+  // Histogram
+  // ==========================================================================
+  task automatic histogram();
+    int unsigned value;
+    int unsigned expected;
+    longint      hits;
+    int unsigned drops;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase('0);
+    cm_tb.u_adc.start();
+    enable_channels(16'h00FF);
+    for (int ch = 0; ch < 8; ch++) cm_tb.u_apb.write(ch_reg(ch, CH_SINKS), 'hB6D);
+    cm_tb.u_apb.write(REG_HIST_SCORE, (3 << 24) | ('hFFFF00 & 'hFFFFFF));
+    cm_tb.u_apb.write(REG_HIST_ENERGY, 10 << 24);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 80, 80, 4);
+    start_run();
+    host_start(6000);
+    samples(80);
+
+    // Identical pulses on four channels give back-to-back hits on one bin
+    for (int round = 0; round < 6; round++) begin
+      pg_set(-1, "noise_rms", 0.0);
+      for (int ch = 0; ch < 4; ch++) fire(ch, 1.0, 1500.0 + 700 * round, round % 2);
+      samples(300);
+      pg_set(-1, "noise_rms", 2.0);
+      for (int ch = 4; ch < 8; ch++) fire(ch, 1.0 + 7 * ch, amplitude(300, 8000), coin());
+      samples(300);
+    end
+
+    host_stop();
+    stop_run("histogram", 1'b0);
+    cm_tb.u_apb.read_ok(REG_FAB_DROP_HIST, drops);
+    if (drops != 0) tb_error($sformatf("histogram: FAB_DROP_HIST %0d", drops));
+    cm_tb.u_apb.read_ok(REG_HIST_DROPS, drops);
+    if (drops != 0) tb_error($sformatf("histogram: HIST_DROPS %0d", drops));
+
+    hits = 0;
+    for (int bin = 0; bin < 4096; bin++) begin
+      cm_tb.u_apb.read_ok(HIST_WINDOW + 4 * bin, value);
+      expected = cm_model_hist_bin(bin);
+      hits += longint'(expected);
+      if (value != expected) begin
+        tb_error($sformatf("histogram bin %0d (score bin %0d, energy bin %0d): expected %0d, seen %0d",
+                           bin, bin / 64, bin % 64, expected, value));
+      end
+    end
+    tb_note($sformatf("histogram: %0d hits in the model's bins", hits));
+    if (hits == 0) tb_error("histogram: the model's bins are empty");
+    if (hits != records_total) tb_error($sformatf("histogram: %0d hits for %0d records", hits, records_total));
+  endtask
+
+  // ==========================================================================
+  // Job slot
+  // ==========================================================================
+  // The common steps run in one server process, so that their bodies are not
+  // copied into every test.
+  localparam int JOB_BOOT      = 0;
+  localparam int JOB_STOP      = 1;
+  localparam int JOB_LATENCY   = 2;
+  localparam int JOB_LOAD      = 3;
+  localparam int JOB_START     = 4;
+
+  bit    job_busy;
+  bit    job_request;
+  bit    job_response;
+  int    job_kind;
+  string job_text;
+  bit    job_flag;
+
+  task automatic job(input int kind, input string text, input bit flag);
+    while (job_busy) #(CLOCK_PERIOD);
+    job_busy    = 1'b1;
+    job_kind    = kind;
+    job_text    = text;
+    job_flag    = flag;
+    job_request = 1'b1;
+    wait (job_response);
+    job_response = 1'b0;
+    job_busy     = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (job_request);
+      job_request = 1'b0;
+      case (job_kind)
+        JOB_BOOT:    boot_body();
+        JOB_STOP:    stop_run_body(job_text, job_flag);
+        JOB_LATENCY: safe_latency_body();
+        JOB_LOAD:    load_model_body(job_text);
+        default:     start_run_body();
+      endcase
+      job_response = 1'b1;
+    end
+  end
+
+  task automatic boot();
+    job(JOB_BOOT, "", 1'b0);
+  endtask
+
+  task automatic stop_run(input string label, input bit drops_allowed);
+    job(JOB_STOP, label, drops_allowed);
+  endtask
+
+  task automatic safe_latency();
+    job(JOB_LATENCY, "", 1'b0);
+  endtask
+
+  task automatic load_model(input string name);
+    job(JOB_LOAD, name, 1'b0);
+  endtask
+
+  task automatic start_run();
+    job(JOB_START, "", 1'b0);
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  task automatic run(input string name);
+    int trees;
+    int microseconds;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("T=%d", trees)) trees = 0;
+    if (!$value$plusargs("us=%d", microseconds)) microseconds = 300;
+    prng = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
+    if (cm_tb.cycle_budget == 0) cm_tb.cycle_budget = 600000;
+    cm_tb.u_ring.records_log = 0;
+
+    case (name)
+      "one_pair_one_tree", "random_start": one_pair(name, "model_one_tree.apb", 1, 1'b0);
+      "one_pair_trained": one_pair(name, "model_trained.apb", 0, 1'b1);
+      "one_pair_random": one_pair(name, "", trees == 0 ? 16 : trees, 1'b1);
+      "back_to_back": back_to_back(trees == 0 ? 32 : trees);
+      "all_channels_lmin": all_channels_lmin(trees == 0 ? 32 : trees);
+      "sync_in_flight": sync_in_flight();
+      "same_cycle_release": same_cycle_release();
+      "corner_pulses": corner_pulses();
+      "config_while_running": config_while_running();
+      "ring_full": ring_full();
+      "ring_error": ring_error();
+      "reset_under_traffic": reset_under_traffic();
+      "watermark": watermark();
+      "sustained_rate": begin
+        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
+        sustained_rate(microseconds);
+      end
+      "histogram": histogram();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+endmodule

@@ -1,0 +1,13 @@
+-f rtl/cm_sim.f
+-f dv/checkers/checkers.f
+dv/tb/cm_tb_pkg.sv
+dv/tb/cm_tb_adc.sv
+dv/tb/cm_tb_apb.sv
+dv/tb/cm_tb_axi_mem.sv
+dv/tb/cm_tb_strobes.sv
+dv/tb/cm_tb_ring.sv
+dv/tb/cm_tb_test.sv
+dv/tb/cm_tb.sv
+dv/model/cm_model.c
+dv/model/cm_model_front.c
+dv/gen/cm_pulsegen.c
