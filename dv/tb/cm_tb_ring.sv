@@ -49,6 +49,8 @@ module cm_tb_ring
 
   int          records_log;
   int unsigned flag_count[8];
+  int unsigned times_before_wrap;
+  int unsigned times_after_wrap;
 
   // Features 0 to 7 as signed decimals
   function automatic string features_text(entry_t entry);
@@ -235,6 +237,8 @@ module cm_tb_ring
       end else begin
         matched++;
         tb_records_checked++;
+        if (entries[index][1][51:4] >= 48'hFFFF_FFFF_F000) times_before_wrap++;
+        if (entries[index][1][51:4] < 48'd2500) times_after_wrap++;
       end
     end
     for (int j = next; j < routed.size(); j++) begin

@@ -519,6 +519,14 @@ module cm_tb_test
 
     host_stop();
     stop_run("sync_in_flight", 1'b0);
+
+    // Times on both sides of the wrap; boot alone takes more than 2,500 cycles
+    tb_note($sformatf("sync_in_flight: %0d record times just below 2^48, %0d just past the wrap, %0d early CFD crossings",
+                      cm_tb.u_ring.times_before_wrap, cm_tb.u_ring.times_after_wrap,
+                      cm_tb.u_ring.flag_count[FLAG_CFD_EARLY]));
+    if (cm_tb.u_ring.times_before_wrap == 0 || cm_tb.u_ring.times_after_wrap == 0) begin
+      tb_error("sync_in_flight: no record times on both sides of the timestamp wrap");
+    end
   endtask
 
   // ==========================================================================
@@ -949,6 +957,7 @@ module cm_tb_test
     int unsigned value;
     int unsigned expected;
     longint      hits;
+    int unsigned fullest;
     int unsigned drops;
     boot();
     generator_defaults();
@@ -983,17 +992,21 @@ module cm_tb_test
     cm_tb.u_apb.read_ok(REG_HIST_DROPS, drops);
     if (drops != 0) tb_error($sformatf("histogram: HIST_DROPS %0d", drops));
 
-    hits = 0;
+    hits    = 0;
+    fullest = 0;
     for (int bin = 0; bin < 4096; bin++) begin
       cm_tb.u_apb.read_ok(HIST_WINDOW + 4 * bin, value);
       expected = cm_model_hist_bin(bin);
       hits += longint'(expected);
+      if (expected > fullest) fullest = expected;
       if (value != expected) begin
         tb_error($sformatf("histogram bin %0d (score bin %0d, energy bin %0d): expected %0d, seen %0d",
                            bin, bin / 64, bin % 64, expected, value));
       end
     end
-    tb_note($sformatf("histogram: %0d hits in the model's bins", hits));
+    tb_note($sformatf("histogram: %0d hits in the model's bins, %0d at most in one bin", hits,
+                      fullest));
+    if (fullest < 4) tb_error("histogram: no bin took the four back-to-back hits");
     if (hits == 0) tb_error("histogram: the model's bins are empty");
     if (hits != records_total) tb_error($sformatf("histogram: %0d hits for %0d records", hits, records_total));
   endtask
