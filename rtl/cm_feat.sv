@@ -27,9 +27,7 @@ module cm_feat
   // CONTEXT_DEPTH covers the worst legal case: at T = 1 the dead time can be
   // as short as 10 samples, so four triggers of one channel can wait inside
   // the 40-sample readback delay while a fifth pulse is in its gate.
-  localparam int unsigned CONTEXT_PTR_W = (CONTEXT_DEPTH > 1) ? $clog2(CONTEXT_DEPTH) : 1;
   localparam int unsigned CONTEXT_CNT_W = $clog2(CONTEXT_DEPTH + 1);
-  localparam int unsigned PILEUP_PTR_W = (PILEUP_DEPTH > 1) ? $clog2(PILEUP_DEPTH) : 1;
   localparam int unsigned PILEUP_CNT_W = $clog2(PILEUP_DEPTH + 1);
 
   localparam int unsigned LEVEL_W = 23;
@@ -143,6 +141,7 @@ module cm_feat
   logic     [         1:0]                    start;
   logic     [         1:0]                    in_gate;
   logic     [         1:0][       GATE_W-1:0] position;
+  logic                                       last_live;
   logic     [         1:0][CONTEXT_CNT_W-1:0] context_count;
   logic     [         1:0]                    pileup_head;
   logic     [         1:0][ PILEUP_CNT_W-1:0] pileup_count;
@@ -165,6 +164,8 @@ module cm_feat
   sum_t     [         1:0]                    tail1_sum_q;
   sum_t     [         1:0]                    tail2_sum_q;
   logic     [         1:0][       RISE_W-1:0] rise_q;
+  logic     [         1:0]                    found_ten_q;
+  logic     [         1:0]                    found_ninety_q;
   logic     [         1:0]                    crossed_q;
   logic     [         1:0]                    early_q;
   logic     [         1:0][     WINDOW_W-1:0] cross_position_q;
@@ -172,6 +173,19 @@ module cm_feat
   value_t   [         1:0]                    cross_above_q;
   logic     [         1:0]                    saturated_q;
   logic     [         1:0]                    underrun_q;
+  value_t   [         1:0]                    previous_q;
+
+  sum_t                                       short_next;
+  sum_t                                       long_next;
+  sum_t                                       tail1_next;
+  sum_t                                       tail2_next;
+  logic     [  RISE_W-1:0]                    rise_next;
+  logic                                       found_ten;
+  logic                                       found_ninety;
+  logic                                       crossing;
+  logic                                       crossed_next;
+  logic                                       saturated_next;
+  logic                                       underrun_next;
 
   logic     [         1:0]                    mult_busy_q;
   logic     [         1:0][ PRODUCT_HI_W-1:0] product_high_q;
@@ -189,9 +203,9 @@ module cm_feat
     // ------------------------------------------------------------------------
     // Pending trigger contexts
     // ------------------------------------------------------------------------
+    // The queue shifts toward entry 0 at every pop, so the head is a register
     context_t [CONTEXT_DEPTH-1:0] context_q;
-    logic     [CONTEXT_PTR_W-1:0] context_read_q;
-    logic     [CONTEXT_PTR_W-1:0] context_write_q;
+    logic     [CONTEXT_CNT_W-1:0] context_slot;
     context_t                     pushed;
 
     assign trigger_push = front_feat_trigger_i.valid && (front_feat_trigger_i.odd == ch[0]) &&
@@ -205,76 +219,65 @@ module cm_feat
     assign pushed.peak = front_feat_trigger_i.peak;
     assign pushed.seq = front_feat_trigger_i.seq;
 
-    always_ff @(posedge clk_i) begin
-      if (trigger_push) begin
-        context_q[context_write_q] <= pushed;
+    assign context_slot = context_pop ? context_count[ch] - CONTEXT_CNT_W'(1) : context_count[ch];
+
+    for (genvar entry = 0; entry < CONTEXT_DEPTH; entry++) begin : g_context
+      logic load;
+
+      assign load = trigger_push && (context_slot == CONTEXT_CNT_W'(entry));
+
+      always_ff @(posedge clk_i) begin
+        if (load) begin
+          context_q[entry] <= pushed;
+        end else if (context_pop && entry < CONTEXT_DEPTH - 1) begin
+          context_q[entry] <= context_q[(entry+1)%CONTEXT_DEPTH];
+        end
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        context_read_q    <= '0;
-        context_write_q   <= '0;
         context_count[ch] <= '0;
-      end else begin
-        if (trigger_push) begin
-          context_write_q <= (context_write_q == CONTEXT_PTR_W'(CONTEXT_DEPTH - 1)) ?
-              '0 : context_write_q + CONTEXT_PTR_W'(1);
-        end
-        if (context_pop) begin
-          context_read_q <= (context_read_q == CONTEXT_PTR_W'(CONTEXT_DEPTH - 1)) ?
-              '0 : context_read_q + CONTEXT_PTR_W'(1);
-        end
-        if (trigger_push != context_pop) begin
-          context_count[ch] <= trigger_push ? context_count[ch] + CONTEXT_CNT_W'(1) :
-              context_count[ch] - CONTEXT_CNT_W'(1);
-        end
+      end else if (trigger_push != context_pop) begin
+        context_count[ch] <= trigger_push ? context_count[ch] + CONTEXT_CNT_W'(1) :
+            context_count[ch] - CONTEXT_CNT_W'(1);
       end
     end
 
-    assign head[ch] = context_q[context_read_q];
-
-    // The CFD level and 9 P of the next pulse are prepared from the head. A
-    // head is at least two cycles old when its gate starts.
-    logic        [LEVEL_W-1:0] head_level_q;
-    logic signed [  TEN_W-1:0] head_nine_q;
-
-    always_ff @(posedge clk_i) begin
-      head_level_q <= LEVEL_W'(regs_feat_channel_i[ch].cfd_fraction) * LEVEL_W'(head[ch].peak[SAMPLE_W-1:0]);
-      head_nine_q <= (TEN_W'(head[ch].peak) <<< 3) + TEN_W'(head[ch].peak);
-    end
+    assign head[ch] = context_q[0];
 
     // ------------------------------------------------------------------------
     // Gate position
     // ------------------------------------------------------------------------
     logic [GATE_W-1:0] position_q;
-    logic              last;
 
     assign start[ch]    = live && !active_q[ch] && (context_count[ch] != '0) &&
         (readback_q.index == head[ch].gate_start);
     assign in_gate[ch] = start[ch] || (live && active_q[ch]);
     assign position[ch] = start[ch] ? '0 : position_q;
-    assign last = (position[ch] == regs_feat_channel_i[ch].long_len - GATE_W'(1));
 
+    // A channel is in its gate only on its own readback samples, so the
+    // last-sample test of the presented channel serves both
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         active_q[ch] <= 1'b0;
         position_q   <= '0;
       end else if (in_gate[ch]) begin
-        active_q[ch] <= !last;
+        active_q[ch] <= !last_live;
         position_q   <= position[ch] + GATE_W'(1);
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (start[ch]) begin
-        active[ch].stamp     <= head[ch].stamp;
+        active[ch].stamp <= head[ch].stamp;
         active[ch].timestamp <= head[ch].timestamp;
-        active[ch].baseline  <= head[ch].baseline;
-        active[ch].peak      <= head[ch].peak;
-        active[ch].level     <= head_level_q;
-        active[ch].nine_peak <= head_nine_q;
-        active[ch].seq       <= head[ch].seq;
+        active[ch].baseline <= head[ch].baseline;
+        active[ch].peak <= head[ch].peak;
+        active[ch].level     <= LEVEL_W'(regs_feat_channel_i[ch].cfd_fraction) *
+            LEVEL_W'(head[ch].peak[SAMPLE_W-1:0]);
+        active[ch].nine_peak <= (TEN_W'(head[ch].peak) <<< 3) + TEN_W'(head[ch].peak);
+        active[ch].seq <= head[ch].seq;
       end
     end
 
@@ -282,102 +285,71 @@ module cm_feat
     // Pile-up results
     // ------------------------------------------------------------------------
     logic [PILEUP_DEPTH-1:0] pileup_q;
-    logic [PILEUP_PTR_W-1:0] pileup_read_q;
-    logic [PILEUP_PTR_W-1:0] pileup_write_q;
+    logic [PILEUP_CNT_W-1:0] pileup_slot;
     logic                    pileup_push;
     logic                    pileup_pop;
 
     assign pileup_push = front_feat_gate_end_i.valid && (front_feat_gate_end_i.odd == ch[0]) &&
         (pileup_count[ch] != PILEUP_CNT_W'(PILEUP_DEPTH));
     assign pileup_pop = token_q[0].valid && (token_q[0].odd == ch[0]) && (pileup_count[ch] != '0);
+    assign pileup_slot = pileup_pop ? pileup_count[ch] - PILEUP_CNT_W'(1) : pileup_count[ch];
 
-    always_ff @(posedge clk_i) begin
-      if (pileup_push) begin
-        pileup_q[pileup_write_q] <= front_feat_gate_end_i.pileup;
+    // Shifts toward entry 0 at every pop, like the contexts
+    for (genvar entry = 0; entry < PILEUP_DEPTH; entry++) begin : g_pileup
+      always_ff @(posedge clk_i) begin
+        if (pileup_push && pileup_slot == PILEUP_CNT_W'(entry)) begin
+          pileup_q[entry] <= front_feat_gate_end_i.pileup;
+        end else if (pileup_pop && entry < PILEUP_DEPTH - 1) begin
+          pileup_q[entry] <= pileup_q[(entry+1)%PILEUP_DEPTH];
+        end
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pileup_read_q    <= '0;
-        pileup_write_q   <= '0;
         pileup_count[ch] <= '0;
-      end else begin
-        if (pileup_push) begin
-          pileup_write_q <= (pileup_write_q == PILEUP_PTR_W'(PILEUP_DEPTH - 1)) ?
-              '0 : pileup_write_q + PILEUP_PTR_W'(1);
-        end
-        if (pileup_pop) begin
-          pileup_read_q <= (pileup_read_q == PILEUP_PTR_W'(PILEUP_DEPTH - 1)) ?
-              '0 : pileup_read_q + PILEUP_PTR_W'(1);
-        end
-        if (pileup_push != pileup_pop) begin
-          pileup_count[ch] <= pileup_push ? pileup_count[ch] + PILEUP_CNT_W'(1) :
-              pileup_count[ch] - PILEUP_CNT_W'(1);
-        end
+      end else if (pileup_push != pileup_pop) begin
+        pileup_count[ch] <= pileup_push ? pileup_count[ch] + PILEUP_CNT_W'(1) :
+            pileup_count[ch] - PILEUP_CNT_W'(1);
       end
     end
 
-    assign pileup_head[ch] = pileup_q[pileup_read_q];
+    assign pileup_head[ch] = pileup_q[0];
 
     // ------------------------------------------------------------------------
     // Gate sums, rise and crossing
     // ------------------------------------------------------------------------
-    logic                       update;
-    sum_t                       value_wide;
-    logic signed [   TEN_W-1:0] ten_value;
-    logic signed [SCALED_W-1:0] scaled_value;
-    logic                       above_ten;
-    logic                       above_ninety;
-    logic                       above_level;
-    logic                       found_ten;
-    logic                       found_ninety;
-    logic                       found_ten_q;
-    logic                       found_ninety_q;
-    logic                       crossing;
-    value_t                     previous_q;
+    logic update;
 
-    assign update       = stage2_valid && (stage2_odd == ch[0]);
-    assign value_wide   = SUM_W'(stage2_value);
-    assign ten_value    = (TEN_W'(stage2_value) <<< 3) + (TEN_W'(stage2_value) <<< 1);
-    assign scaled_value = SCALED_W'(stage2_value) <<< BASELINE_FRAC;
-
-    assign above_ten    = ten_value >= TEN_W'(active[ch].peak);
-    assign above_ninety = ten_value >= active[ch].nine_peak;
-    assign above_level  = scaled_value >= $signed({1'b0, active[ch].level});
-
-    assign found_ten    = (found_ten_q && !stage2_first) || (stage2_rise && above_ten);
-    assign found_ninety = (found_ninety_q && !stage2_first) || (stage2_rise && above_ninety);
-    assign crossing     = stage2_rise && above_level && (stage2_first || !crossed_q[ch]);
+    assign update = stage2_valid && (stage2_odd == ch[0]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        found_ten_q    <= 1'b0;
-        found_ninety_q <= 1'b0;
-        crossed_q[ch]  <= 1'b0;
+        found_ten_q[ch]    <= 1'b0;
+        found_ninety_q[ch] <= 1'b0;
+        crossed_q[ch]      <= 1'b0;
       end else if (update) begin
-        found_ten_q    <= found_ten;
-        found_ninety_q <= found_ninety;
-        crossed_q[ch]  <= crossing || (crossed_q[ch] && !stage2_first);
+        found_ten_q[ch]    <= found_ten;
+        found_ninety_q[ch] <= found_ninety;
+        crossed_q[ch]      <= crossed_next;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (update) begin
-        short_sum_q[ch] <= (stage2_first ? '0 : short_sum_q[ch]) + (stage2_short ? value_wide : '0);
-        long_sum_q[ch] <= (stage2_first ? '0 : long_sum_q[ch]) + value_wide;
-        tail1_sum_q[ch] <= (stage2_first ? '0 : tail1_sum_q[ch]) + (stage2_tail1 ? value_wide : '0);
-        tail2_sum_q[ch] <= (stage2_first ? '0 : tail2_sum_q[ch]) + (stage2_tail2 ? value_wide : '0);
-        rise_q[ch]      <= (stage2_first ? '0 : rise_q[ch]) +
-            RISE_W'(stage2_rise && found_ten && !found_ninety);
-        saturated_q[ch] <= (saturated_q[ch] && !stage2_first) || stage2_saturated;
-        underrun_q[ch] <= (underrun_q[ch] && !stage2_first) || stage2_repeated;
-        previous_q <= stage2_value;
+        short_sum_q[ch] <= short_next;
+        long_sum_q[ch]  <= long_next;
+        tail1_sum_q[ch] <= tail1_next;
+        tail2_sum_q[ch] <= tail2_next;
+        rise_q[ch]      <= rise_next;
+        saturated_q[ch] <= saturated_next;
+        underrun_q[ch]  <= underrun_next;
+        previous_q[ch]  <= stage2_value;
       end
       if (update && crossing) begin
         early_q[ch]          <= stage2_first;
         cross_position_q[ch] <= stage2_position;
-        cross_below_q[ch]    <= previous_q;
+        cross_below_q[ch]    <= previous_q[ch];
         cross_above_q[ch]    <= stage2_value;
       end
     end
@@ -433,6 +405,7 @@ module cm_feat
   assign baseline_live = start[odd_live] ? head[odd_live].baseline : active[odd_live].baseline;
   assign position_live = position[odd_live];
   assign rise_end      = GATE_W'(regs_feat_channel_i[odd_live].pre_trigger) + GATE_W'(regs_feat_channel_i[odd_live].peak_window);
+  assign last_live = (position_live == regs_feat_channel_i[odd_live].long_len - GATE_W'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,23 +415,70 @@ module cm_feat
     end
   end
 
+  // The channel of stage 2 selects the record's channel and holds between
+  // gates. The other stage 2 fields are used only with stage2_valid.
   always_ff @(posedge clk_i) begin
     if (in_gate[odd_live]) begin
-      stage2_odd       <= odd_live;
-      stage2_first     <= start[odd_live];
-      stage2_last      <= (position_live == regs_feat_channel_i[odd_live].long_len - GATE_W'(1));
-      stage2_short     <= (position_live < regs_feat_channel_i[odd_live].short_len);
-      stage2_tail1     <= (position_live >= regs_feat_channel_i[odd_live].tail1_start);
-      stage2_tail2     <= (position_live >= regs_feat_channel_i[odd_live].tail2_start);
-      stage2_rise      <= (position_live < rise_end);
-      stage2_position  <= position_live[WINDOW_W-1:0];
-      stage2_value     <= $signed({1'b0, signal}) - $signed({1'b0, baseline_live});
-      stage2_saturated <= readback_q.saturated;
-      stage2_repeated  <= readback_q.repeated;
+      stage2_odd <= odd_live;
     end
   end
 
-  assign finish     = stage2_valid && stage2_last;
+  always_ff @(posedge clk_i) begin
+    stage2_first     <= start[odd_live];
+    stage2_last      <= last_live;
+    stage2_short     <= (position_live < regs_feat_channel_i[odd_live].short_len);
+    stage2_tail1     <= (position_live >= regs_feat_channel_i[odd_live].tail1_start);
+    stage2_tail2     <= (position_live >= regs_feat_channel_i[odd_live].tail2_start);
+    stage2_rise      <= (position_live < rise_end);
+    stage2_position  <= position_live[WINDOW_W-1:0];
+    stage2_value     <= $signed({1'b0, signal}) - $signed({1'b0, baseline_live});
+    stage2_saturated <= readback_q.saturated;
+    stage2_repeated  <= readback_q.repeated;
+  end
+
+  // ==========================================================================
+  // Stage 2: gate sums, rise and crossing of the presented channel
+  // ==========================================================================
+  value_t                     peak2;
+  logic signed [   TEN_W-1:0] nine_peak2;
+  logic        [ LEVEL_W-1:0] level2;
+  sum_t                       value_wide;
+  logic signed [   TEN_W-1:0] ten_value;
+  logic signed [SCALED_W-1:0] scaled_value;
+  logic                       above_ten;
+  logic                       above_ninety;
+  logic                       above_level;
+
+  assign peak2 = active[stage2_odd].peak;
+  assign nine_peak2 = active[stage2_odd].nine_peak;
+  assign level2 = active[stage2_odd].level;
+  assign value_wide = SUM_W'(stage2_value);
+  assign ten_value = (TEN_W'(stage2_value) <<< 3) + (TEN_W'(stage2_value) <<< 1);
+  assign scaled_value = SCALED_W'(stage2_value) <<< BASELINE_FRAC;
+
+  assign above_ten = ten_value >= TEN_W'(peak2);
+  assign above_ninety = ten_value >= nine_peak2;
+  assign above_level = scaled_value >= $signed({1'b0, level2});
+
+  assign found_ten = (found_ten_q[stage2_odd] && !stage2_first) || (stage2_rise && above_ten);
+  assign found_ninety = (found_ninety_q[stage2_odd] && !stage2_first) ||
+      (stage2_rise && above_ninety);
+  assign crossing = stage2_rise && above_level && (stage2_first || !crossed_q[stage2_odd]);
+  assign crossed_next = crossing || (crossed_q[stage2_odd] && !stage2_first);
+
+  assign short_next = (stage2_first ? '0 : short_sum_q[stage2_odd]) +
+      (stage2_short ? value_wide : '0);
+  assign long_next = (stage2_first ? '0 : long_sum_q[stage2_odd]) + value_wide;
+  assign tail1_next = (stage2_first ? '0 : tail1_sum_q[stage2_odd]) +
+      (stage2_tail1 ? value_wide : '0);
+  assign tail2_next = (stage2_first ? '0 : tail2_sum_q[stage2_odd]) +
+      (stage2_tail2 ? value_wide : '0);
+  assign rise_next = (stage2_first ? '0 : rise_q[stage2_odd]) +
+      RISE_W'(stage2_rise && found_ten && !found_ninety);
+  assign saturated_next = (saturated_q[stage2_odd] && !stage2_first) || stage2_saturated;
+  assign underrun_next = (underrun_q[stage2_odd] && !stage2_first) || stage2_repeated;
+
+  assign finish = stage2_valid && stage2_last;
   assign finish_odd = stage2_odd;
 
   // ==========================================================================
@@ -563,9 +583,7 @@ module cm_feat
   end
 
   always_ff @(posedge clk_i) begin
-    if (token_q[STAGE_SHIFT].valid) begin
-      clamped_q <= clamped;
-    end
+    clamped_q <= clamped;
   end
 
   assign energy = saturate(

@@ -48,7 +48,11 @@ module cm_front
     STATE_WAIT_REARM = 2'd3
   } trigger_state_e;
 
-  typedef logic [HISTORY_DEPTH-1:0][SAMPLE_W-1:0] history_t;
+  // Both channels' histories interleaved, newest first, every entry the
+  // complement of the one before
+  localparam int unsigned HISTORY_ENTRIES = 2 * HISTORY_DEPTH - 1;
+
+  typedef logic [HISTORY_ENTRIES-1:0][SAMPLE_W-1:0] history_t;
 
   typedef struct packed {
     logic                      odd;
@@ -78,7 +82,8 @@ module cm_front
   // ==========================================================================
   // Per-channel state
   // ==========================================================================
-  history_t       [1:0]                     history_q;
+  history_t                                 history_q;
+  logic           [1:0][         TAP_W-1:0] history_fill_q;
   logic           [1:0][    BASELINE_W-1:0] baseline_q;
   logic           [1:0]                     live_q;
   logic           [1:0]                     seeded_q;
@@ -142,8 +147,23 @@ module cm_front
   assign signal0 = regs_front_channel_i[ch0].polarity ? ~adc_front_sample_i.code
                                                       : adc_front_sample_i.code;
 
-  assign pre_tap0 = (pre0 == '0) ? signal0 : history_q[ch0][TAP_W'(pre0-5'd1)];
-  assign lag_tap0 = history_q[ch0][TAP_W'(lag0-4'd1)];
+  // In stage 0, entry 2j of the interleaved history holds sample n - 1 - j of
+  // the presented channel. A tap that reaches past the seed reads the seed,
+  // which gives the taps of a history filled with the seed.
+  logic [HISTORY_DEPTH-1:0][SAMPLE_W-1:0] own_history0;
+  logic [        TAP_W-1:0]               pre_index0;
+  logic [        TAP_W-1:0]               lag_index0;
+
+  for (genvar tap = 0; tap < HISTORY_DEPTH; tap++) begin : g_own_history
+    assign own_history0[tap] = ~history_q[2*tap];
+  end
+
+  assign pre_index0 = TAP_W'(pre0 - 5'd1);
+  assign lag_index0 = TAP_W'(lag0 - 4'd1);
+
+  assign pre_tap0 = (pre0 == '0) ? signal0 :
+      own_history0[(pre_index0 < history_fill_q[ch0]) ? pre_index0 : history_fill_q[ch0]];
+  assign lag_tap0 = own_history0[(lag_index0<history_fill_q[ch0])?lag_index0 : history_fill_q[ch0]];
 
   // The seed is the first sample of the run that is not a repeat
   assign active0 = run_delay2_q && (seeded_q[ch0] || !adc_front_sample_i.repeated);
@@ -156,6 +176,19 @@ module cm_front
     end else if (adc_front_sample_i.valid) begin
       seeded_q[ch0] <= active0;
       live_q[ch0]   <= live_q[ch0] || seed0;
+    end
+  end
+
+  // Newest history tap written since the seed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_fill_q <= '0;
+    end else if (adc_front_sample_i.valid) begin
+      if (seed0) begin
+        history_fill_q[ch0] <= '0;
+      end else if (history_fill_q[ch0] != '1) begin
+        history_fill_q[ch0] <= history_fill_q[ch0] + TAP_W'(1);
+      end
     end
   end
 
@@ -181,10 +214,9 @@ module cm_front
     end
   end
 
+  // Stage data is used only with its valid, so it loads at every edge
   always_ff @(posedge clk_i) begin
-    if (adc_front_sample_i.valid) begin
-      stage1_q <= stage1_d;
-    end
+    stage1_q <= stage1_d;
   end
 
   // ==========================================================================
@@ -231,21 +263,17 @@ module cm_front
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid1_q) begin
-      stage2_q <= stage2_d;
-    end
+    stage2_q <= stage2_d;
   end
 
-  // Sample history, newest first, filled with the seed at the seed
-  for (genvar ch = 0; ch < 2; ch++) begin : g_history
-    always_ff @(posedge clk_i) begin
-      if (valid1_q && ch1 == ch[0]) begin
-        if (seed1_q) begin
-          history_q[ch] <= {HISTORY_DEPTH{stage1_q.signal}};
-        end else begin
-          history_q[ch] <= {history_q[ch][HISTORY_DEPTH-2:0], stage1_q.signal};
-        end
-      end
+  // The history shifts at every edge. This relies on the pair stream's fixed
+  // slots, in which an enabled channel presents a sample every second cycle.
+  // Each entry takes the complement of the one before, so the chain runs
+  // from the inverting output of one flop to the next without an inverter.
+  always_ff @(posedge clk_i) begin
+    history_q[0] <= ~stage1_q.signal;
+    for (int unsigned entry = 1; entry < HISTORY_ENTRIES; entry++) begin
+      history_q[entry] <= ~history_q[entry-1];
     end
   end
 
@@ -595,6 +623,10 @@ module cm_front
   end
 
   // Sequence numbers restart at the seed and advance with every event
+  logic [SEQ_W-1:0] seq_next;
+
+  assign seq_next = seq_q[emit_odd_q] + SEQ_W'(1);
+
   for (genvar ch = 0; ch < 2; ch++) begin : g_seq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -602,7 +634,7 @@ module cm_front
       end else if (valid2_q && seed2_q && ch2 == ch[0]) begin
         seq_q[ch] <= '0;
       end else if (emit_trigger_q && emit_odd_q == ch[0]) begin
-        seq_q[ch] <= seq_q[ch] + SEQ_W'(1);
+        seq_q[ch] <= seq_next;
       end
     end
   end

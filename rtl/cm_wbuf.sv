@@ -86,7 +86,7 @@ module cm_wbuf
     logic                                    write;
     logic                                    read_q;
     logic                                    fetched_q;
-    logic [           LANES-2:0][LANE_W-1:0] assembly_q;
+    logic [           LANES-2:0][LANE_W-1:0] assembly_n_q;
     logic [           LANES-2:0][LANE_W-1:0] buffer_q;
     logic [WBUF_WORD_ADDR_W-1:0]             read_word_q;
     logic [          FILL_W-1:0]             fill_q;
@@ -98,16 +98,17 @@ module cm_wbuf
     assign live_valid = live && adc_wbuf_sample_i.valid;
     assign write      = live_valid && (live_position == LAST_LANE);
 
-    // Write assembly
+    // Write assembly, held inverted so that the inverting-output flops drive
+    // the macro data without an inverter per bit
     always_ff @(posedge clk_i) begin
       for (int unsigned lane = 0; lane < LANES - 1; lane++) begin
         if (live_valid && live_position == LANE_IDX_W'(lane)) begin
-          assembly_q[lane] <= live_lane;
+          assembly_n_q[lane] <= ~live_lane;
         end
       end
     end
 
-    assign ram_wdata = {live_lane, assembly_q};
+    assign ram_wdata = {live_lane, ~assembly_n_q};
 
     // Readback fetch
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,13 +136,10 @@ module cm_wbuf
       end
     end
 
-    always_comb begin
-      if (live_position == '0) begin
-        readback_lane[ch] = ram_rdata[ch][LANE_W-1:0];
-      end else begin
-        readback_lane[ch] = buffer_q[live_position-LANE_IDX_W'(1)];
-      end
-    end
+    logic [LANES-1:0][LANE_W-1:0] readback_word;
+
+    assign readback_word     = {buffer_q, ram_rdata[ch][LANE_W-1:0]};
+    assign readback_lane[ch] = readback_word[live_position];
 
     // Samples written since the channel was enabled
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -22,6 +22,7 @@ module cm_feat_checker
     input logic            [       1:0]      active_i,
     input logic            [       1:0]      live_i,
     input logic            [       1:0]      gate_match_i,
+    input logic            [       1:0]      start_i,
     input logic                              finish_i,
     input logic                              finish_odd_i,
     input logic            [STAGES-1:0][1:0] token_i
@@ -80,6 +81,13 @@ module cm_feat_checker
     assert_gates_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       live_i[ch] && active_i[ch] |-> !gate_match_i[ch]);
+
+    // The CFD level and 9 P are taken from the head as its gate starts, which
+    // needs the trigger to be held at least a cycle before
+    assert_head_settled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start_i[ch] |-> $past(
+        context_count_i[ch] != '0
+    ));
 
     // The result holding of a channel is reloaded only after its record left
     assert_hold_free :
@@ -154,6 +162,7 @@ bind cm_feat cm_feat_checker #(
       context_count[1] != '0 && readback_q.index == head[1].gate_start,
       context_count[0] != '0 && readback_q.index == head[0].gate_start
     }),
+    .start_i(start),
     .finish_i(finish),
     .finish_odd_i(finish_odd),
     .token_i(token_q)

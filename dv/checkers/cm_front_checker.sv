@@ -27,7 +27,8 @@ module cm_front_checker
     input logic         [         1:0][ BASELINE_W-1:0] baseline_i,
     input logic         [         1:0][       TS_W-1:0] pulse_timestamp_i,
     input logic         [         1:0]                  peak_open_i,
-    input logic         [         1:0]                  gate_open_i
+    input logic         [         1:0]                  gate_open_i,
+    input logic         [         1:0]                  seeded_i
 );
 
   // Only a few fields of the stream, the events and the configuration are checked
@@ -111,6 +112,16 @@ module cm_front_checker
       regs_front_channel_i[ch].deriv_lag <= 4'(LAG_MAX) &&
       GATE_W'(regs_front_channel_i[ch].pre_trigger) + GATE_W'(regs_front_channel_i[ch].peak_window) <= regs_front_channel_i[ch].long_len &&
       regs_front_dead_time_i[ch] >= DEAD_TIME_W'(regs_front_channel_i[ch].long_len));
+
+    // The interleaved history shifts at every edge, so a channel in use must
+    // present a sample in each of its slots
+    assert_slots_filled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adc_front_sample_i.valid && adc_front_sample_i.odd == Odd &&
+      (seeded_i[ch] || peak_open_i[ch] || gate_open_i[ch]) |->
+      $past(
+        adc_front_sample_i.valid, 2
+    ));
 
     // Samples of this channel since its last trigger
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,5 +235,6 @@ bind cm_front cm_front_checker u_cm_front_checker (
     .baseline_i            (baseline_q),
     .pulse_timestamp_i     (pulse_timestamp_q),
     .peak_open_i           (peak_open_q),
-    .gate_open_i           (gate_open_q)
+    .gate_open_i           (gate_open_q),
+    .seeded_i              (seeded_q)
 );
