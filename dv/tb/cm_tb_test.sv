@@ -1090,6 +1090,8 @@ module cm_tb_test
     if (cm_tb.cycle_budget == 0) cm_tb.cycle_budget = 600000;
     cm_tb.u_ring.records_log = 0;
 
+    // random_start is one_pair_one_tree run by the second simulator with a
+    // random start state of cm_top, which its test-list line asks for.
     case (name)
       "one_pair_one_tree", "random_start": one_pair(name, "model_one_tree.apb", 1, 1'b0);
       "one_pair_trained": one_pair(name, "model_trained.apb", 0, 1'b1);
