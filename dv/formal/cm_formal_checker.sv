@@ -1,0 +1,707 @@
+// ============================================================================
+// cm_formal_checker.sv : engine wait, ownership and release properties
+// ============================================================================
+
+module cm_formal_checker
+  import cm_pkg::*;
+#(
+    parameter int unsigned NUM_CHAN   = 4,
+    parameter int unsigned CHAN_W     = $clog2(NUM_CHAN),
+    parameter int unsigned TREE_LIMIT = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [     STAMP_W-1:0]                cycle_i,
+    input logic [TREE_COUNT_W-1:0]                tree_count_i,
+    input logic [   LATENCY_W-1:0]                latency_i,
+    input logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay_i,
+    input logic [     STAMP_W-1:0]                cycle_start_i,
+    input logic [      CHAN_W-1:0]                watch_channel_i,
+
+    input feature_record_t [NUM_CHAN/2-1:0] feat_arb_record_i,
+    input logic            [  NUM_CHAN-1:0] slot_load_i,
+    input logic            [  NUM_CHAN-1:0] slot_grant_i,
+    input logic            [  NUM_CHAN-1:0] slot_valid_i,
+    input logic            [  NUM_CHAN-1:0] slot_tag_i,
+    input logic                             engine_free_i,
+    input logic                             decision_valid_i,
+    input logic            [    CHAN_W-1:0] decision_channel_i,
+    input logic            [    CHAN_W-1:0] last_channel_i,
+    input tree_issue_t                      arb_tree_issue_i,
+    input decision_t                        tree_rel_decision_i,
+    input logic            [ENGINE_DEPTH-1:0] engine_valid_i,
+    input logic            [ENGINE_DEPTH-1:0] engine_tag_i,
+
+    input logic [NUM_CHAN-1:0]              queue_push_i,
+    input logic [NUM_CHAN-1:0]              queue_ready_i,
+    input logic [NUM_CHAN-1:0]              queue_head_valid_i,
+    input logic [NUM_CHAN-1:0][STAMP_W-1:0] queue_head_time_i,
+    input logic [ STAMP_W-1:0]              release_time_i,
+    input logic                             late_i,
+    input logic                             rel_regs_late_i,
+    input logic [NUM_CHAN-1:0]              rel_out_neutron_i,
+    input logic [NUM_CHAN-1:0]              rel_out_gamma_i,
+    input logic [NUM_CHAN-1:0]              rel_out_pileup_i,
+    input logic [NUM_CHAN-1:0]              rel_out_saturated_i,
+
+    output logic watch_idle_o
+);
+
+  localparam int unsigned BOUND_W = 16;
+  localparam int unsigned AGE_W   = 11;
+  localparam int unsigned GAP_W   = 10;
+  localparam int unsigned AHEAD_W = 5;
+
+  localparam logic [STAMP_W-1:0] HALF = STAMP_W'(1 << (STAMP_W - 1));
+
+  // ==========================================================================
+  // Bounds of the specification
+  // ==========================================================================
+  // The wait bound is taken for NUM_CHAN channels, (NUM_CHAN - 1) T in place
+  // of 15 T, so that it is exact at the size of the proof
+  logic [BOUND_W-1:0]                trees;
+  logic [BOUND_W-1:0]                latency;
+  logic [BOUND_W-1:0]                wait_bound;
+  logic [BOUND_W-1:0]                engine_time;
+  logic [BOUND_W-1:0]                dead_wait;
+  logic [BOUND_W-1:0]                dead_queue;
+  logic [BOUND_W-1:0]                spacing;
+  logic [NUM_CHAN-1:0][BOUND_W-1:0]  latency_min;
+
+  assign trees       = BOUND_W'(tree_count_i);
+  assign latency     = BOUND_W'(latency_i);
+  assign wait_bound  = BOUND_W'(NUM_CHAN - 1) * trees + ((trees > 2) ? trees - 1 : BOUND_W'(1));
+  assign engine_time = trees - 1 + BOUND_W'(ENGINE_DEPTH);
+  assign dead_wait   = (wait_bound + 2) >> 1;
+  assign dead_queue  = (latency + 15) >> 4;
+  assign spacing     = 2 * ((dead_wait > dead_queue) ? dead_wait : dead_queue);
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_latency
+    assign latency_min[ch] = BOUND_W'(feature_delay_i[ch]) + BOUND_W'(AGE_MAX) + wait_bound +
+                             engine_time + BOUND_W'(RELEASE_SETUP);
+  end
+
+  // ==========================================================================
+  // Strobes
+  // ==========================================================================
+  logic   [NUM_CHAN-1:0]      strobe;
+  class_e [NUM_CHAN-1:0]      strobe_class;
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_strobe
+    assign strobe[ch] = rel_out_neutron_i[ch] || rel_out_gamma_i[ch] ||
+                        rel_out_pileup_i[ch] || rel_out_saturated_i[ch];
+    always_comb begin
+      strobe_class[ch] = CLASS_GAMMA;
+      if (rel_out_neutron_i[ch]) strobe_class[ch] = CLASS_NEUTRON;
+      if (rel_out_pileup_i[ch]) strobe_class[ch] = CLASS_PILEUP;
+      if (rel_out_saturated_i[ch]) strobe_class[ch] = CLASS_SATURATED;
+    end
+  end
+
+  // ==========================================================================
+  // Record spacing and slot ages
+  // ==========================================================================
+  logic [NUM_CHAN-1:0][GAP_W-1:0] gap_q;
+  logic [NUM_CHAN-1:0][AGE_W-1:0] age_q;
+  logic [NUM_CHAN-1:0]            eligible;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '1;
+      age_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHAN; ch++) begin
+        if (slot_load_i[ch]) begin
+          gap_q[ch] <= GAP_W'(1);
+        end else if (gap_q[ch] != '1) begin
+          gap_q[ch] <= gap_q[ch] + GAP_W'(1);
+        end
+
+        if (slot_load_i[ch]) begin
+          age_q[ch] <= '0;
+        end else if (slot_valid_i[ch] && age_q[ch] != '1) begin
+          age_q[ch] <= age_q[ch] + AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_eligible
+    assign eligible[ch] = slot_valid_i[ch];
+  end
+
+  // ==========================================================================
+  // Previous issue
+  // ==========================================================================
+  logic                 prev_grant_q;
+  logic                 prev_grant_tag_q;
+  logic                 prev_valid_q;
+  logic                 prev_last_q;
+  logic [ TREE_W-1:0]   prev_tree_q;
+  logic [CHANNEL_W-1:0] prev_channel_q;
+  logic [STAMP_W-1:0]   prev_stamp_q;
+  logic                 prev_tag_q;
+  logic                 grant_tag;
+
+  always_comb begin
+    grant_tag = 1'b0;
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      if (slot_grant_i[ch]) grant_tag = slot_tag_i[ch];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_grant_q <= 1'b0;
+      prev_valid_q <= 1'b0;
+      prev_last_q  <= 1'b0;
+    end else begin
+      prev_grant_q <= |slot_grant_i;
+      prev_valid_q <= arb_tree_issue_i.valid;
+      prev_last_q  <= arb_tree_issue_i.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_grant_tag_q <= grant_tag;
+    prev_tree_q      <= arb_tree_issue_i.tree;
+    prev_channel_q   <= arb_tree_issue_i.pulse.channel;
+    prev_stamp_q     <= arb_tree_issue_i.pulse.stamp;
+    prev_tag_q       <= arb_tree_issue_i.pulse.seq[0];
+  end
+
+  // ==========================================================================
+  // Release order
+  // ==========================================================================
+  logic [NUM_CHAN-1:0][STAMP_W-1:0] tail_time_q;
+  logic [NUM_CHAN-1:0][STAMP_W-1:0] push_step;
+  logic [NUM_CHAN-1:0][STAMP_W-1:0] head_lead;
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      if (queue_push_i[ch]) tail_time_q[ch] <= release_time_i;
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_order
+    assign push_step[ch] = release_time_i - tail_time_q[ch];
+    assign head_lead[ch] = queue_head_time_i[ch] - cycle_i - STAMP_W'(1);
+  end
+
+  // ==========================================================================
+  // Watched pulse
+  // ==========================================================================
+  // One pulse, picked by its tag, is followed from its slot to its strobe.
+  // flight counts the pulses of the watched channel that are held and not yet
+  // released. ahead counts those held before the watched pulse, so the next
+  // strobe with ahead at zero is its own. The watch is armed again after it.
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_HELD,
+    WATCH_ENGINE,
+    WATCH_QUEUED
+  } watch_e;
+
+  watch_e               watch_q;
+  logic [  STAMP_W-1:0] watch_stamp_q;
+  logic [  STAMP_W-1:0] watch_hold_q;
+  logic [  STAMP_W-1:0] watch_issue_q;
+  class_e               watch_class_q;
+  logic [  AHEAD_W-1:0] ahead_q;
+  logic [  AHEAD_W-1:0] flight_q;
+  logic                 watch_pending;
+  logic                 watch_load;
+  logic                 watch_pick;
+  logic                 watch_issue;
+  logic                 watch_decision;
+  logic                 watch_strobe;
+  logic                 watch_release_edge;
+  logic [  STAMP_W-1:0] watch_release_time;
+  logic [  STAMP_W-1:0] watch_lead;
+  logic [  STAMP_W-1:0] watch_held_for;
+  logic [  STAMP_W-1:0] watch_issued_for;
+  logic                 tag_load;
+
+  assign watch_pending      = watch_q inside {WATCH_HELD, WATCH_ENGINE, WATCH_QUEUED};
+  assign watch_load         = slot_load_i[watch_channel_i];
+  assign watch_issue        = arb_tree_issue_i.valid && arb_tree_issue_i.first &&
+                              arb_tree_issue_i.pulse.seq[0];
+  assign watch_decision     = tree_rel_decision_i.valid && tree_rel_decision_i.pulse.seq[0];
+  assign watch_strobe       = strobe[watch_channel_i];
+  assign watch_release_time = watch_stamp_q + STAMP_W'(latency_i);
+  assign watch_release_edge = cycle_i == watch_release_time;
+  assign watch_lead         = watch_release_time - cycle_i;
+  assign watch_held_for     = cycle_i - watch_hold_q;
+  assign watch_issued_for   = cycle_i - watch_issue_q;
+
+  always_comb begin
+    tag_load = 1'b0;
+    for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+      if (feat_arb_record_i[pair].valid && feat_arb_record_i[pair].pulse.seq[0]) tag_load = 1'b1;
+    end
+  end
+
+  assign watch_pick   = watch_q == WATCH_IDLE && tag_load;
+  assign watch_idle_o = watch_q == WATCH_IDLE;
+
+  logic [STAMP_W-1:0] watch_record_stamp;
+
+  always_comb begin
+    watch_record_stamp = '0;
+    for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+      if (feat_arb_record_i[pair].valid && feat_arb_record_i[pair].pulse.seq[0]) begin
+        watch_record_stamp = feat_arb_record_i[pair].pulse.stamp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q  <= WATCH_IDLE;
+      ahead_q  <= '0;
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + AHEAD_W'(watch_load) - AHEAD_W'(watch_strobe);
+      unique case (watch_q)
+        WATCH_IDLE: begin
+          if (watch_pick) watch_q <= WATCH_HELD;
+          ahead_q <= flight_q - AHEAD_W'(watch_strobe);
+        end
+        WATCH_HELD: begin
+          if (watch_issue) watch_q <= WATCH_ENGINE;
+          ahead_q <= ahead_q - AHEAD_W'(watch_strobe && ahead_q != '0);
+        end
+        WATCH_ENGINE: begin
+          if (watch_decision) watch_q <= WATCH_QUEUED;
+          ahead_q <= ahead_q - AHEAD_W'(watch_strobe && ahead_q != '0);
+        end
+        default: begin
+          if (watch_strobe && ahead_q == '0) watch_q <= WATCH_IDLE;
+          ahead_q <= ahead_q - AHEAD_W'(watch_strobe && ahead_q != '0);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (watch_pick) begin
+      watch_stamp_q <= watch_record_stamp;
+      watch_hold_q  <= cycle_i;
+    end
+    if (watch_q == WATCH_HELD && watch_issue) begin
+      watch_issue_q <= cycle_i;
+    end
+    if (watch_q == WATCH_ENGINE && watch_decision) begin
+      watch_class_q <= tree_rel_decision_i.class_id;
+    end
+  end
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Proof environment
+  // ==========================================================================
+  // Reset is asserted in the first cycle only. Configuration is stable.
+  logic first_q = 1'b1;
+
+  logic [TREE_COUNT_W-1:0]                tree_count_q;
+  logic [   LATENCY_W-1:0]                latency_q;
+  logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay_q;
+  logic [     STAMP_W-1:0]                cycle_start_q;
+  logic [      CHAN_W-1:0]                watch_channel_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q         <= 1'b0;
+    tree_count_q    <= tree_count_i;
+    latency_q       <= latency_i;
+    feature_delay_q <= feature_delay_i;
+    cycle_start_q   <= cycle_start_i;
+    watch_channel_q <= watch_channel_i;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+    if (!first_q) begin
+      assume (tree_count_i == tree_count_q);
+      assume (latency_i == latency_q);
+      assume (feature_delay_i == feature_delay_q);
+      assume (cycle_start_i == cycle_start_q);
+      assume (watch_channel_i == watch_channel_q);
+    end
+    assume (trees >= 1 && trees <= BOUND_W'(TREE_LIMIT));
+`ifdef LATENCY_SLACK
+    // Bounded runs fix F(ch) and L, so that a release falls inside the depth
+    // and the solver is not left to bound free sums
+    assume (latency == latency_min[0] + BOUND_W'(`LATENCY_SLACK));
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      assume (feature_delay_i[ch] == '0);
+    end
+`endif
+`ifdef CYCLE_START
+    assume (cycle_start_i == STAMP_W'(`CYCLE_START));
+`endif
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      assume (latency >= latency_min[ch]);
+      if (slot_load_i[ch]) assume (BOUND_W'(gap_q[ch]) >= spacing);
+    end
+    for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+      if (!rst_ni) assume (!feat_arb_record_i[pair].valid);
+      if (feat_arb_record_i[pair].pulse.seq[0]) begin
+        assume (feat_arb_record_i[pair].valid);
+        assume (watch_q == WATCH_IDLE);
+        assume (feat_arb_record_i[pair].pulse.channel == CHANNEL_W'(watch_channel_i));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Proved properties
+  // ==========================================================================
+  // Each is one boolean, sampled at every clock edge out of reset
+
+`ifndef SKIP_ARB
+  // Wait bound and work conservation
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_wait_proof
+    ap_wait_bound :
+    assert property (@(posedge clk_i) !rst_ni || !slot_valid_i[ch] ||
+                     BOUND_W'(age_q[ch]) + (slot_grant_i[ch] ? 1 : 2) <= wait_bound);
+    ap_grant_eligible :
+    assert property (@(posedge clk_i) !rst_ni || !slot_grant_i[ch] || eligible[ch]);
+    ap_slot_free :
+    assert property (@(posedge clk_i) !rst_ni || !slot_load_i[ch] || !slot_valid_i[ch]);
+  end
+
+  ap_no_bubble :
+  assert property (@(posedge clk_i) !rst_ni || !(engine_free_i && |eligible) || |slot_grant_i);
+
+  // Grants and turns
+  ap_one_grant :
+  assert property (@(posedge clk_i) !rst_ni || (slot_grant_i & (slot_grant_i - 1)) == '0);
+  ap_grant_issues :
+  assert property (@(posedge clk_i) !rst_ni || !prev_grant_q ||
+                   (arb_tree_issue_i.valid && arb_tree_issue_i.first &&
+                    arb_tree_issue_i.tree == '0 && arb_tree_issue_i.pulse.seq[0] == prev_grant_tag_q));
+  ap_first_from_grant :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   !(arb_tree_issue_i.valid && arb_tree_issue_i.first) || prev_grant_q);
+  ap_last_at_count :
+  assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
+                   arb_tree_issue_i.last == (BOUND_W'(arb_tree_issue_i.tree) == trees - 1));
+  ap_turn_continues :
+  assert property (@(posedge clk_i) !rst_ni || !prev_valid_q || prev_last_q ||
+                   (arb_tree_issue_i.valid && !arb_tree_issue_i.first &&
+                    arb_tree_issue_i.tree == prev_tree_q + TREE_W'(1) &&
+                    arb_tree_issue_i.pulse.channel == prev_channel_q &&
+                    arb_tree_issue_i.pulse.stamp == prev_stamp_q &&
+                    arb_tree_issue_i.pulse.seq[0] == prev_tag_q));
+  ap_turn_starts :
+  assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
+                   arb_tree_issue_i.first || (prev_valid_q && !prev_last_q));
+
+  // Watched pulse from slot to strobe
+  ap_watch_held :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_HELD ||
+                   (slot_valid_i[watch_channel_i] && slot_tag_i[watch_channel_i]) || watch_issue);
+  ap_watch_issue :
+  assert property (@(posedge clk_i) !rst_ni || !watch_issue ||
+                   (watch_q == WATCH_HELD &&
+                    arb_tree_issue_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
+                    arb_tree_issue_i.pulse.stamp == watch_stamp_q));
+  ap_watch_wait :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_HELD ||
+                   BOUND_W'(watch_held_for) <= wait_bound + 1);
+  ap_watch_engine :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_ENGINE ||
+                   BOUND_W'(watch_issued_for) <= engine_time);
+`endif
+
+`ifndef SKIP_RELEASE
+  ap_watch_decision :
+  assert property (@(posedge clk_i) !rst_ni || !watch_decision ||
+                   (watch_q == WATCH_ENGINE &&
+                    tree_rel_decision_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
+                    tree_rel_decision_i.pulse.stamp == watch_stamp_q &&
+                    BOUND_W'(watch_issued_for) == engine_time));
+  ap_no_phantom :
+  assert property (@(posedge clk_i) !rst_ni || !watch_strobe || flight_q != '0);
+  ap_watch_strobe :
+  assert property (@(posedge clk_i) !rst_ni || !(watch_pending && watch_strobe && ahead_q == '0) ||
+                   (watch_q == WATCH_QUEUED && watch_release_edge &&
+                    strobe_class[watch_channel_i] == watch_class_q));
+  ap_watch_release :
+  assert property (@(posedge clk_i) !rst_ni || !watch_pending || !watch_release_edge ||
+                   (watch_q == WATCH_QUEUED && watch_strobe && ahead_q == '0 &&
+                    strobe_class[watch_channel_i] == watch_class_q));
+
+  // Release queues
+  ap_never_late :
+  assert property (@(posedge clk_i) !rst_ni || !(tree_rel_decision_i.valid && late_i));
+  ap_late_flag :
+  assert property (@(posedge clk_i) !rst_ni || !rel_regs_late_i);
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_queue_proof
+    ap_no_overflow :
+    assert property (@(posedge clk_i) !rst_ni || !queue_push_i[ch] || queue_ready_i[ch]);
+    ap_in_order :
+    assert property (@(posedge clk_i) !rst_ni || !(queue_push_i[ch] && queue_head_valid_i[ch]) ||
+                     (push_step[ch] != '0 && push_step[ch] < HALF));
+    ap_head_ahead :
+    assert property (@(posedge clk_i) !rst_ni || !queue_head_valid_i[ch] || head_lead[ch] < HALF);
+  end
+
+`endif
+
+`ifndef SKIP_ARB
+  // ==========================================================================
+  // Induction strengthening
+  // ==========================================================================
+  // These hold in every reachable state and keep k-induction from starting
+  // in states that reset cannot reach
+  logic [CHAN_W-1:0] rr_pick;
+  logic              rr_found;
+
+  always_comb begin
+    rr_pick  = '0;
+    rr_found = 1'b0;
+    for (int step = NUM_CHAN; step >= 1; step--) begin
+      if (slot_valid_i[CHAN_W'(last_channel_i + CHAN_W'(step))]) begin
+        rr_pick  = CHAN_W'(last_channel_i + CHAN_W'(step));
+        rr_found = 1'b1;
+      end
+    end
+  end
+
+  logic [NUM_CHAN-1:0] tagged_slot;
+
+  assign tagged_slot = slot_valid_i & slot_tag_i;
+
+  ah_issue_tree :
+  assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
+                   BOUND_W'(arb_tree_issue_i.tree) < trees);
+  ah_issue_idle :
+  assert property (@(posedge clk_i) !rst_ni || arb_tree_issue_i.valid ||
+                   (!arb_tree_issue_i.first && !arb_tree_issue_i.last));
+  ah_decision_valid :
+  assert property (@(posedge clk_i) !rst_ni || decision_valid_i == rr_found);
+  ah_decision_channel :
+  assert property (@(posedge clk_i) !rst_ni || !decision_valid_i || decision_channel_i == rr_pick);
+  ah_watch_age :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_HELD || watch_issue ||
+                   BOUND_W'(watch_held_for) == BOUND_W'(age_q[watch_channel_i]) + 1);
+  ah_tag_idle :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_IDLE ||
+                   (tagged_slot == '0 && !(arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0])));
+  ah_tag_slot :
+  assert property (@(posedge clk_i) !rst_ni || watch_q == WATCH_HELD || tagged_slot == '0);
+  ah_tag_held :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_HELD ||
+                   (tagged_slot & ~(NUM_CHAN'(1) << watch_channel_i)) == '0);
+  ah_tag_issue :
+  assert property (@(posedge clk_i) !rst_ni || !(arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0]) ||
+                   watch_q == WATCH_ENGINE || watch_issue);
+  for (genvar stage = 0; stage < ENGINE_DEPTH; stage++) begin : g_line
+    ah_watch_line :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     (engine_valid_i[stage] && engine_tag_i[stage]) ==
+                     (watch_q == WATCH_ENGINE &&
+                      BOUND_W'(watch_issued_for) == trees + BOUND_W'(stage)));
+  end
+
+  ah_watch_turn :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_ENGINE ||
+                   BOUND_W'(watch_issued_for) >= trees ||
+                   (arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0] &&
+                    BOUND_W'(arb_tree_issue_i.tree) == BOUND_W'(watch_issued_for)));
+
+`endif
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_cover
+    cp_grant_at_bound :
+    cover property (@(posedge clk_i) rst_ni && slot_grant_i[ch] &&
+                    BOUND_W'(age_q[ch]) + 1 == wait_bound);
+    cp_release :
+    cover property (@(posedge clk_i) rst_ni && strobe[ch]);
+  end
+
+  logic [NUM_CHAN-1:0] grant_at_bound;
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_at_bound
+    assign grant_at_bound[ch] = slot_grant_i[ch] && BOUND_W'(age_q[ch]) + 1 == wait_bound;
+  end
+
+  cp_grant_at_bound_three :
+  cover property (@(posedge clk_i) rst_ni && trees == 3 && |grant_at_bound);
+  cp_back_to_back :
+  cover property (@(posedge clk_i) rst_ni && |slot_grant_i && arb_tree_issue_i.valid &&
+                  arb_tree_issue_i.last);
+  cp_same_edge :
+  cover property (@(posedge clk_i) rst_ni && strobe[0] && strobe[3]);
+  cp_watch_done :
+  cover property (@(posedge clk_i) rst_ni && watch_q == WATCH_QUEUED && watch_strobe &&
+                  ahead_q == '0);
+  cp_watch_behind :
+  cover property (@(posedge clk_i) rst_ni && watch_q == WATCH_QUEUED && watch_strobe &&
+                  ahead_q != '0);
+  cp_queue_two :
+  cover property (@(posedge clk_i) rst_ni && queue_push_i[watch_channel_i] &&
+                  queue_head_valid_i[watch_channel_i]);
+  cp_wrap :
+  cover property (@(posedge clk_i) rst_ni && watch_q == WATCH_QUEUED && cycle_i == '0);
+
+`else
+  // ==========================================================================
+  // Simulation environment
+  // ==========================================================================
+  // The testbench must keep to the proof environment, so it is checked here
+  am_config_stable :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    $stable({tree_count_i, latency_i, feature_delay_i, cycle_start_i, watch_channel_i}));
+
+  am_tree_count :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    trees >= 1 && trees <= BOUND_W'(MAX_TREES));
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_environment
+    am_latency :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) latency >= latency_min[ch]);
+
+    am_spacing :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_load_i[ch] |-> BOUND_W'(gap_q[ch]) >= spacing);
+  end
+
+  for (genvar pair = 0; pair < NUM_CHAN / 2; pair++) begin : g_tag
+    am_tag :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+      feat_arb_record_i[pair].pulse.seq[0] |->
+        feat_arb_record_i[pair].valid && watch_q == WATCH_IDLE &&
+        feat_arb_record_i[pair].pulse.channel == CHANNEL_W'(watch_channel_i));
+  end
+
+  // ==========================================================================
+  // Simulation properties
+  // ==========================================================================
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_wait_sim
+    as_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_i[ch] |-> BOUND_W'(age_q[ch]) + (slot_grant_i[ch] ? 1 : 2) <= wait_bound);
+
+    as_grant_eligible :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_grant_i[ch] |-> eligible[ch]);
+
+    as_slot_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_load_i[ch] |-> !slot_valid_i[ch]);
+  end
+
+  as_no_bubble :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) engine_free_i && |eligible |-> |slot_grant_i);
+
+  as_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_grant_i));
+
+  as_grant_issues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |slot_grant_i |=> arb_tree_issue_i.valid && arb_tree_issue_i.first &&
+      arb_tree_issue_i.tree == '0 && arb_tree_issue_i.pulse.seq[0] == $past(grant_tag));
+
+  as_first_from_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_tree_issue_i.valid && arb_tree_issue_i.first |-> $past(|slot_grant_i));
+
+  as_last_at_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_tree_issue_i.valid |-> arb_tree_issue_i.last == (BOUND_W'(arb_tree_issue_i.tree) == trees - 1));
+
+  as_turn_continues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_tree_issue_i.valid && !arb_tree_issue_i.last |=>
+      arb_tree_issue_i.valid && !arb_tree_issue_i.first &&
+      arb_tree_issue_i.tree == $past(arb_tree_issue_i.tree) + TREE_W'(1) &&
+      $stable(arb_tree_issue_i.pulse.channel) && $stable(arb_tree_issue_i.pulse.stamp) &&
+      $stable(arb_tree_issue_i.pulse.seq[0]));
+
+  as_turn_starts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_tree_issue_i.valid && !arb_tree_issue_i.first |->
+      $past(arb_tree_issue_i.valid && !arb_tree_issue_i.last));
+
+  as_watch_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_HELD |->
+      (slot_valid_i[watch_channel_i] && slot_tag_i[watch_channel_i]) || watch_issue);
+
+  as_watch_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_issue |-> watch_q == WATCH_HELD &&
+      arb_tree_issue_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
+      arb_tree_issue_i.pulse.stamp == watch_stamp_q);
+
+  as_watch_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_HELD |-> BOUND_W'(watch_held_for) <= wait_bound + 1);
+
+  as_watch_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_ENGINE |-> BOUND_W'(watch_issued_for) <= engine_time);
+
+  as_watch_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_decision |-> watch_q == WATCH_ENGINE &&
+      tree_rel_decision_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
+      tree_rel_decision_i.pulse.stamp == watch_stamp_q &&
+      BOUND_W'(watch_issued_for) == engine_time);
+
+  as_no_phantom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_strobe |-> flight_q != '0);
+
+  as_watch_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_pending && watch_strobe && ahead_q == '0 |->
+      watch_q == WATCH_QUEUED && watch_release_edge &&
+      strobe_class[watch_channel_i] == watch_class_q);
+
+  as_watch_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_pending && watch_release_edge |->
+      watch_q == WATCH_QUEUED && watch_strobe && ahead_q == '0 &&
+      strobe_class[watch_channel_i] == watch_class_q);
+
+  as_never_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tree_rel_decision_i.valid |-> !late_i);
+
+  as_late_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_regs_late_i);
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_queue_sim
+    as_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push_i[ch] |-> queue_ready_i[ch]);
+
+    as_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_push_i[ch] && queue_head_valid_i[ch] |-> push_step[ch] != '0 && push_step[ch] < HALF);
+
+    as_head_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_head_valid_i[ch] |-> head_lead[ch] < HALF);
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_cover_sim
+    cs_grant_at_bound :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_grant_i[ch] && BOUND_W'(age_q[ch]) + 1 == wait_bound);
+
+    cs_release :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) strobe[ch]);
+  end
+
+  cs_watch_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_QUEUED ##1 watch_q == WATCH_IDLE);
+`endif
+
+endmodule

@@ -1,0 +1,198 @@
+// ============================================================================
+// cm_formal_engine.sv : holding, engine and release path for proofs
+// ============================================================================
+
+module cm_formal_engine
+  import cm_pkg::*;
+#(
+    parameter int unsigned NUM_CHAN = 4,
+    parameter int unsigned CHAN_W   = $clog2(NUM_CHAN)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [TREE_COUNT_W-1:0]               cfg_tree_count_i,
+    input logic [   LATENCY_W-1:0]               cfg_latency_i,
+    input logic [    NUM_CHAN-1:0][LATENCY_W-1:0] cfg_feature_delay_i,
+    input logic [     STAMP_W-1:0]               cfg_cycle_start_i,
+    input logic [      CHAN_W-1:0]               cfg_watch_channel_i,
+
+    input logic   [NUM_CHAN/2-1:0] env_record_valid_i,
+    input logic   [NUM_CHAN/2-1:0] env_record_odd_i,
+    input logic   [NUM_CHAN/2-1:0] env_record_age_two_i,
+    input logic   [NUM_CHAN/2-1:0] env_record_tag_i,
+    input class_e                  env_tree_class_i,
+
+    output logic [NUM_CHAN-1:0] rel_out_neutron_o,
+    output logic [NUM_CHAN-1:0] rel_out_gamma_o,
+    output logic [NUM_CHAN-1:0] rel_out_pileup_o,
+    output logic [NUM_CHAN-1:0] rel_out_saturated_o,
+    output logic                watch_idle_o
+);
+
+  // ==========================================================================
+  // Cycle counter
+  // ==========================================================================
+  // The start value is added after the counter, so that the release counter
+  // can start anywhere, including just before its wrap
+  logic [STAMP_W-1:0] count_q;
+  logic [STAMP_W-1:0] cycle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + STAMP_W'(1);
+    end
+  end
+
+  assign cycle = count_q + cfg_cycle_start_i;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  global_cfg_t global_cfg;
+
+  assign global_cfg = '{
+          run: 1'b1,
+          tree_count: cfg_tree_count_i,
+          base_score: '0,
+          latency: cfg_latency_i,
+          sync_value: '0
+      };
+
+  // ==========================================================================
+  // Feature records
+  // ==========================================================================
+  // The stamp is the port edge of the trigger sample, F(ch) plus its port age
+  // before the edge at which the record is held
+  feature_record_t [NUM_CHAN/2-1:0] feat_arb_record;
+
+  for (genvar pair = 0; pair < NUM_CHAN / 2; pair++) begin : g_record
+    logic [CHAN_W-1:0]  channel;
+    logic [STAMP_W-1:0] age;
+
+    assign channel = {(CHAN_W - 1)'(pair), env_record_odd_i[pair]};
+    assign age     = env_record_age_two_i[pair] ? STAMP_W'(2) : STAMP_W'(1);
+
+    always_comb begin
+      feat_arb_record[pair]               = '0;
+      feat_arb_record[pair].valid         = env_record_valid_i[pair];
+      feat_arb_record[pair].pulse.channel = CHANNEL_W'(channel);
+      feat_arb_record[pair].pulse.stamp   = cycle - STAMP_W'(cfg_feature_delay_i[channel]) - age;
+      feat_arb_record[pair].pulse.seq     = SEQ_W'(env_record_tag_i[pair]);
+    end
+  end
+
+  // ==========================================================================
+  // Holding and issue
+  // ==========================================================================
+  tree_issue_t  arb_tree_issue;
+  engine_stat_t arb_regs_stat;
+  logic         arb_regs_busy;
+
+  cm_arb #(
+      .NUM_CHAN(NUM_CHAN)
+  ) u_arb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .feat_arb_record_i(feat_arb_record),
+      .regs_arb_global_i(global_cfg),
+      .arb_tree_issue_o (arb_tree_issue),
+      .arb_regs_stat_o  (arb_regs_stat),
+      .arb_regs_busy_o  (arb_regs_busy)
+  );
+
+  // ==========================================================================
+  // Engine model
+  // ==========================================================================
+  decision_t tree_rel_decision;
+
+  cm_formal_tree u_tree (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .arb_tree_issue_i   (arb_tree_issue),
+      .env_tree_class_i   (env_tree_class_i),
+      .tree_rel_decision_o(tree_rel_decision)
+  );
+
+  // ==========================================================================
+  // Release
+  // ==========================================================================
+  logic rel_regs_late;
+  logic rel_regs_busy;
+
+  cm_rel #(
+      .NUM_CHAN(NUM_CHAN)
+  ) u_rel (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tree_rel_decision_i(tree_rel_decision),
+      .regs_rel_global_i  (global_cfg),
+      .time_rel_cycle_i   (cycle),
+      .rel_out_neutron_o  (rel_out_neutron_o),
+      .rel_out_gamma_o    (rel_out_gamma_o),
+      .rel_out_pileup_o   (rel_out_pileup_o),
+      .rel_out_saturated_o(rel_out_saturated_o),
+      .rel_regs_late_o    (rel_regs_late),
+      .rel_regs_busy_o    (rel_regs_busy)
+  );
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  logic [NUM_CHAN-1:0] slot_tag;
+  logic [NUM_CHAN-1:0] queue_head_valid;
+  logic [NUM_CHAN-1:0][STAMP_W-1:0] queue_head_time;
+
+  logic [ENGINE_DEPTH-1:0] engine_tag;
+
+  for (genvar stage = 0; stage < ENGINE_DEPTH; stage++) begin : g_line
+    assign engine_tag[stage] = u_tree.token_q[stage].tag;
+  end
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_probe
+    assign slot_tag[ch]         = u_arb.slot_pulse_q[ch].seq[0];
+    assign queue_head_valid[ch] = u_rel.queue_head_valid[ch];
+    assign queue_head_time[ch]  = u_rel.queue_head[ch].release_time;
+  end
+
+  cm_formal_checker #(
+      .NUM_CHAN(NUM_CHAN)
+  ) u_checker (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cycle_i            (cycle),
+      .tree_count_i       (cfg_tree_count_i),
+      .latency_i          (cfg_latency_i),
+      .feature_delay_i    (cfg_feature_delay_i),
+      .cycle_start_i      (cfg_cycle_start_i),
+      .watch_channel_i    (cfg_watch_channel_i),
+      .feat_arb_record_i  (feat_arb_record),
+      .slot_load_i        (u_arb.slot_load),
+      .slot_grant_i       (u_arb.slot_grant),
+      .slot_valid_i       (u_arb.slot_valid_q),
+      .slot_tag_i         (slot_tag),
+      .engine_free_i      (u_arb.engine_free),
+      .decision_valid_i   (u_arb.decision_valid_q),
+      .decision_channel_i (u_arb.decision_channel_q),
+      .last_channel_i     (u_arb.last_channel_q),
+      .arb_tree_issue_i   (arb_tree_issue),
+      .tree_rel_decision_i(tree_rel_decision),
+      .engine_valid_i     (u_tree.valid_q),
+      .engine_tag_i       (engine_tag),
+      .queue_push_i       (u_rel.queue_push),
+      .queue_ready_i      (u_rel.queue_ready),
+      .queue_head_valid_i (queue_head_valid),
+      .queue_head_time_i  (queue_head_time),
+      .release_time_i     (u_rel.release_time),
+      .late_i             (u_rel.late),
+      .rel_regs_late_i    (rel_regs_late),
+      .rel_out_neutron_i  (rel_out_neutron_o),
+      .rel_out_gamma_i    (rel_out_gamma_o),
+      .rel_out_pileup_i   (rel_out_pileup_o),
+      .rel_out_saturated_i(rel_out_saturated_o),
+      .watch_idle_o       (watch_idle_o)
+  );
+
+endmodule

@@ -1,0 +1,173 @@
+// ============================================================================
+// tb_cm_formal.sv : random run of the proof wrapper in simulation
+// ============================================================================
+
+module tb_cm_formal;
+  import cm_pkg::*;
+
+  localparam int unsigned NUM_CHAN = 4;
+  localparam int unsigned CHAN_W = $clog2(NUM_CHAN);
+  localparam int unsigned CYCLES = 200000;
+
+  logic                                   clk;
+  logic                                   rst_n;
+  logic [TREE_COUNT_W-1:0]                tree_count;
+  logic [   LATENCY_W-1:0]                latency;
+  logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay;
+  logic [     STAMP_W-1:0]                cycle_start;
+  logic [      CHAN_W-1:0]                watch_channel;
+  logic [  NUM_CHAN/2-1:0]                record_valid;
+  logic [  NUM_CHAN/2-1:0]                record_odd;
+  logic [  NUM_CHAN/2-1:0]                record_age_two;
+  logic [  NUM_CHAN/2-1:0]                record_tag;
+  class_e                                 tree_class;
+  logic [    NUM_CHAN-1:0]                neutron;
+  logic [    NUM_CHAN-1:0]                gamma;
+  logic [    NUM_CHAN-1:0]                pileup;
+  logic [    NUM_CHAN-1:0]                saturated;
+  logic                                   watch_idle;
+
+  cm_formal_engine #(
+      .NUM_CHAN(NUM_CHAN)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_tree_count_i    (tree_count),
+      .cfg_latency_i       (latency),
+      .cfg_feature_delay_i (feature_delay),
+      .cfg_cycle_start_i   (cycle_start),
+      .cfg_watch_channel_i (watch_channel),
+      .env_record_valid_i  (record_valid),
+      .env_record_odd_i    (record_odd),
+      .env_record_age_two_i(record_age_two),
+      .env_record_tag_i    (record_tag),
+      .env_tree_class_i    (tree_class),
+      .rel_out_neutron_o   (neutron),
+      .rel_out_gamma_o     (gamma),
+      .rel_out_pileup_o    (pileup),
+      .rel_out_saturated_o (saturated),
+      .watch_idle_o        (watch_idle)
+  );
+
+  // ==========================================================================
+  // Clock
+  // ==========================================================================
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  int unsigned seed;
+  int unsigned trees;
+  int unsigned wait_bound;
+  int unsigned spacing;
+  int unsigned delay_max;
+  int unsigned load_percent;
+
+  task automatic pick_settings();
+    int unsigned latency_min;
+    int unsigned dead_time;
+    trees       = $urandom_range(4) == 0 ? $urandom_range(64, 1) : $urandom_range(3, 1);
+    wait_bound  = (NUM_CHAN - 1) * trees + ((trees > 2) ? trees - 1 : 1);
+    delay_max   = $urandom_range(3) == 0 ? 612 : $urandom_range(20);
+    latency_min = delay_max + AGE_MAX + wait_bound + trees - 1 + ENGINE_DEPTH + RELEASE_SETUP;
+    latency     = LATENCY_W'($urandom_range(2) == 0 ? $urandom_range(4095, latency_min) :
+                                                      $urandom_range(latency_min + 8, latency_min));
+    dead_time   = (wait_bound + 2) / 2;
+    if ((latency + 15) / 16 > dead_time) dead_time = (latency + 15) / 16;
+    spacing = 2 * dead_time;
+    tree_count = TREE_COUNT_W'(trees);
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      feature_delay[ch] = LATENCY_W'($urandom_range(delay_max));
+    end
+    cycle_start   = STAMP_W'($urandom());
+    watch_channel = CHAN_W'($urandom());
+    load_percent  = $urandom_range(100, 5);
+  endtask
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+  // Each channel waits its spacing after a record, then offers one at random
+  int unsigned gap      [NUM_CHAN];
+  int unsigned strobes;
+  int unsigned watched;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= '0;
+      record_tag   <= '0;
+      for (int ch = 0; ch < NUM_CHAN; ch++) gap[ch] = spacing;
+    end else begin
+      logic [NUM_CHAN/2-1:0] valid;
+      logic [NUM_CHAN/2-1:0] odd;
+      logic [NUM_CHAN/2-1:0] tag;
+      logic                  tag_taken;
+      valid  = '0;
+      odd    = '0;
+      tag    = '0;
+      tag_taken = 1'b0;
+      for (int ch = 0; ch < NUM_CHAN; ch++) begin
+        if (gap[ch] < spacing) gap[ch]++;
+      end
+      for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+        int unsigned ch;
+        odd[pair] = 1'($urandom());
+        ch = 2 * pair + odd[pair];
+        if (gap[ch] >= spacing && $urandom_range(99) < load_percent) begin
+          valid[pair] = 1'b1;
+          gap[ch]     = 0;
+          if (ch == watch_channel && watch_idle && !tag_taken && $urandom_range(3) == 0) begin
+            tag[pair] = 1'b1;
+            tag_taken    = 1'b1;
+            watched++;
+          end
+        end
+      end
+      record_valid   <= valid;
+      record_odd     <= odd;
+      record_age_two <= NUM_CHAN'($urandom());
+      record_tag     <= tag;
+      tree_class     <= class_e'($urandom());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) strobes += $countones({neutron, gamma, pileup, saturated});
+  end
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    strobes = 0;
+    watched = 0;
+
+    // Settings change only in reset, as the proof takes them stable
+    for (int run = 0; run < 4; run++) begin
+      rst_n = 1'b1;
+      #0.2 rst_n = 1'b0;
+      pick_settings();
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      $display("run %0d: T %0d, L %0d, spacing %0d", run, trees, latency, spacing);
+      repeat (CYCLES / 4) @(posedge clk);
+    end
+
+    $display("strobes %0d, watched pulses %0d", strobes, watched);
+    if (strobes > 0 && watched > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: no strobe or no watched pulse");
+    end
+    $finish;
+  end
+
+endmodule
