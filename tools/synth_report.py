@@ -34,7 +34,7 @@ def read_cells(path, macros):
 
 def module_cells(cells, name):
     """The largest variant of a module that synthesis may have split by parameters."""
-    pattern = re.compile(rf"{re.escape(name)}(\$\w+|__\w+)?")
+    pattern = re.compile(rf"{re.escape(name)}(__[0-9a-f]+)?(\$\w+)?")
     counts = [count for module, count in cells.items() if pattern.fullmatch(module)]
     return max(counts) if counts else None
 
