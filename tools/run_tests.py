@@ -16,10 +16,11 @@ import signal
 import subprocess
 import sys
 import time
+import zlib
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-SIMULATORS = ("verilator", "sim2")
+SIMULATORS = ("verilator", "sim2", "script")
 EXPECTS = ("pass", "known")
 C_SUFFIXES = (".c",)
 
@@ -96,7 +97,13 @@ def run_step(command, log, deadline, cwd):
         return None
 
 
-def verilator_steps(test, folder, options):
+def verilator_build_folder(test, options):
+    key = f"{test['top']} {test['filelist']}".encode()
+    return Path(options.build).resolve() / "_verilator" / f"{test['top']}_{zlib.crc32(key):08x}"
+
+
+def verilator_build_steps(test, folder, options):
+    """Steps that build one Verilator model, shared by every test of its top and list."""
     words = expand_filelist(test["filelist"])
     c_sources = [word for word in words if word.endswith(C_SUFFIXES)]
     others = [word for word in words if not word.endswith(C_SUFFIXES)]
@@ -108,21 +115,36 @@ def verilator_steps(test, folder, options):
         objects.append(str(target))
     sources = folder / "sources.f"
     sources.write_text("\n".join(shlex.quote(word) for word in others) + "\n")
-    seed = seed_of(test["plusargs"])
     steps.append(shlex.split(options.verilator) + [
         "--top-module", test["top"], "-Mdir", str(folder / "obj"), "-o", "Vtest",
         "-CFLAGS", options.cflags, "-f", str(sources)] + objects)
-    steps.append([str(folder / "obj" / "Vtest"), f"+verilator+seed+{seed}",
-                  f"+verilator+coverage+file+{folder / 'coverage.dat'}"] +
-                 shlex.split(options.verilator_run) + test["plusargs"] + [f"+outdir={folder}"])
     return steps
+
+
+def verilator_steps(test, folder, options):
+    seed = seed_of(test["plusargs"])
+    model = verilator_build_folder(test, options) / "obj" / "Vtest"
+    return [[str(model), f"+verilator+seed+{seed}",
+             f"+verilator+coverage+file+{folder / 'coverage.dat'}"] +
+            shlex.split(options.verilator_run) + test["plusargs"] + [f"+outdir={folder}"]]
 
 
 def sim2_steps(test, folder, options):
     seed = seed_of(test["plusargs"])
+    extra = []
+    for word in test["plusargs"]:
+        if word.startswith("+random_state="):
+            extra += shlex.split(options.sim2_random.replace("{seed}", word.split("=", 1)[1]))
     return [shlex.split(options.sim2) + [
         "--cache", str(folder / "cache"), "-f", test["filelist"], "--top", test["top"],
-        "--seed", seed] + test["plusargs"] + [f"+outdir={folder}"]]
+        "--seed", seed] + extra + test["plusargs"] + [f"+outdir={folder}"]]
+
+
+def script_steps(test, folder, options):
+    """A check on the files of an earlier test: TOP names that test, FILELIST the script."""
+    after = str(Path(options.build) / test["top"])
+    return [[sys.executable, test["filelist"]] +
+            [word.replace("{after}", after) for word in test["plusargs"]]]
 
 
 def run_test(test, options):
@@ -133,12 +155,19 @@ def run_test(test, options):
     deadline = start + options.timeout
     reason = None
     with open(folder / "test.log", "w") as log:
+        builders = dict(verilator=verilator_steps, sim2=sim2_steps, script=script_steps)
         try:
-            builder = verilator_steps if test["simulator"] == "verilator" else sim2_steps
-            steps = builder(test, folder, options)
+            steps = builders[test["simulator"]](test, folder, options)
         except (OSError, ValueError) as error:
             steps = []
             reason = f"file list: {error}"
+        if test["simulator"] == "verilator":
+            build_reason = options.built.get(str(verilator_build_folder(test, options)))
+            if build_reason:
+                steps, reason = [], f"build: {build_reason}"
+        if test["simulator"] == "script" and options.results.get(test["top"], "missing"):
+            steps = []
+            reason = f"earlier test {test['top']}: {options.results.get(test['top'], 'not run')}"
         for command in steps:
             code = run_step(command, log, deadline, os.getcwd())
             if code is None:
@@ -155,9 +184,33 @@ def run_test(test, options):
                     if any(pattern in line for pattern in patterns)]
         if failures:
             reason = f"log: {failures[0].strip()[:100]}"
-        elif not any(line.strip() == options.pass_line for line in lines):
+        elif test["simulator"] != "script" and \
+                not any(line.strip() == options.pass_line for line in lines):
             reason = f"no line {options.pass_line}"
     return test, reason, time.monotonic() - start
+
+
+def build_model(test, options):
+    """Builds one Verilator model; returns its folder and a failure reason or None."""
+    folder = verilator_build_folder(test, options)
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    deadline = time.monotonic() + options.build_timeout
+    reason = None
+    with open(folder / "build.log", "w") as log:
+        try:
+            steps = verilator_build_steps(test, folder, options)
+        except (OSError, ValueError) as error:
+            steps, reason = [], f"file list: {error}"
+        for command in steps:
+            code = run_step(command, log, deadline, os.getcwd())
+            if code is None:
+                reason = f"time-out after {options.build_timeout} s"
+                break
+            if code != 0:
+                reason = f"{Path(command[0]).name} exited with {code}"
+                break
+    return str(folder), reason
 
 
 def main():
@@ -171,6 +224,9 @@ def main():
     parser.add_argument("--cc", default="cc")
     parser.add_argument("--cflags", default="-O2")
     parser.add_argument("--sim2", required=True)
+    parser.add_argument("--sim2-random", default="",
+                        help="options for +random_state=N, with {seed} for N")
+    parser.add_argument("--build-timeout", type=float, default=1800)
     parser.add_argument("--pass-line", default="TEST PASSED")
     parser.add_argument("--fail-patterns", default="TEST FAILED",
                         help="log texts that fail a test, separated by |")
@@ -183,24 +239,48 @@ def main():
     for error in errors:
         print(f"FAIL        {error}")
     counts = dict(passed=0, failed=len(errors), known=0, known_passing=0)
+    options.built, options.results = {}, {}
+
+    # One Verilator model per top and file list, built before the runs
+    models = {}
+    for test in tests:
+        if test["simulator"] == "verilator":
+            models.setdefault(str(verilator_build_folder(test, options)), test)
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_test, test, options) for test in tests]
+        for folder, reason in pool.map(lambda test: build_model(test, options), models.values()):
+            options.built[folder] = reason
+            status = "built" if reason is None else f"BUILD FAILED: {reason}"
+            print(f"{'MODEL':<11} {Path(folder).name}: {status}", flush=True)
+
+    # Simulations, then the scripts that read their files
+    simulations = [test for test in tests if test["simulator"] != "script"]
+    scripts = [test for test in tests if test["simulator"] == "script"]
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = [pool.submit(run_test, test, options) for test in simulations]
         for future in as_completed(futures):
-            test, reason, seconds = future.result()
-            if test["expect"] == "known":
-                counts["known"] += 1
-                counts["known_passing"] += reason is None
-                status = "KNOWN-PASS" if reason is None else "KNOWN-FAIL"
-            else:
-                counts["passed" if reason is None else "failed"] += 1
-                status = "PASS" if reason is None else "FAIL"
-            detail = f": {reason}" if reason else ""
-            print(f"{status:<11} {test['name']} ({test['simulator']}, {seconds:.1f} s){detail}",
-                  flush=True)
+            outcome = future.result()
+            options.results[outcome[0]["name"]] = outcome[1]
+            report(outcome, counts)
+        futures = [pool.submit(run_test, test, options) for test in scripts]
+        for future in as_completed(futures):
+            report(future.result(), counts)
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     print(f"{counts['known']} known issues ({counts['known_passing']} of them passing)")
     return 1 if counts["failed"] else 0
 
+
+def report(outcome, counts):
+    test, reason, seconds = outcome
+    if test["expect"] == "known":
+        counts["known"] += 1
+        counts["known_passing"] += reason is None
+        status = "KNOWN-PASS" if reason is None else "KNOWN-FAIL"
+    else:
+        counts["passed" if reason is None else "failed"] += 1
+        status = "PASS" if reason is None else "FAIL"
+    detail = f": {reason}" if reason else ""
+    print(f"{status:<11} {test['name']} ({test['simulator']}, {seconds:.1f} s){detail}",
+          flush=True)
 
 if __name__ == "__main__":
     sys.exit(main())

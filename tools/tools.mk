@@ -6,6 +6,8 @@
 SIM2              ?= poppy
 SIM2_FLAGS        ?= sim --timescale 1ns/1ps
 SIM2_FAIL_PATTERNS = [ProcAssertFail]|ERROR:
+# Random start state for a test line with +random_state=N
+SIM2_RANDOM_FLAGS ?= --two-state=random:{seed} --two-state-module cm_top
 
 # Test runner, which drives both simulators
 TEST_RUNNER ?= tools/run_tests.py
