@@ -45,7 +45,7 @@ SLANG_FLAGS          ?= -Werror --quiet
 
 # Tests build with assertions on and start from random register values
 VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                        --build-jobs 2 rtl/cm_waivers.vlt
+                        --build-jobs $(shell nproc) rtl/cm_waivers.vlt
 VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
 ifeq ($(COVERAGE),1)
@@ -58,6 +58,7 @@ TEST_FAIL_PATTERNS   ?= TEST FAILED|%Error|Assertion failed
 JOBS         ?=
 TEST_JOBS     = $(or $(JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
 TEST_TIMEOUT ?= 600
+BUILD_TIMEOUT ?= 1800
 TESTS        ?=
 
 # Synthesis units and their cell targets (label:modules:share:target)
@@ -90,6 +91,7 @@ test:
 	  --verilator="$(VERILATOR) $(VERILATOR_TEST_FLAGS)" \
 	  --verilator-run="$(VERILATOR_RUN_FLAGS)" \
 	  --cc="$(CC)" --cflags="$(DPI_CFLAGS)" --sim2="$(SIM2) $(SIM2_FLAGS)" \
+	  --sim2-random="$(SIM2_RANDOM_FLAGS)" --build-timeout $(BUILD_TIMEOUT) \
 	  --fail-patterns="$(TEST_FAIL_PATTERNS)|$(SIM2_FAIL_PATTERNS)"
 
 elab: $(MACRO_STUBS)
