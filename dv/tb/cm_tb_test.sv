@@ -167,7 +167,7 @@ module cm_tb_test
   endtask
 
   function automatic int engine_wait_bound(int trees);
-    return 15 * trees + (trees - 1 > 2 ? trees - 1 : 2);
+    return 15 * trees + (trees - 1 > 1 ? trees - 1 : 1);
   endfunction
 
   // LATENCY raised to LATENCY_MIN where the settings need it
@@ -649,7 +649,7 @@ module cm_tb_test
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
-    cm_tb.u_apb.read_expect(REG_LATENCY_MIN, 50, "LATENCY_MIN");
+    cm_tb.u_apb.read_expect(REG_LATENCY_MIN, 49, "LATENCY_MIN");
     cm_tb.u_apb.read_expect(REG_MODEL, 1, "MODEL");
     cm_tb.u_apb.read_expect(REG_BASE_SCORE, 0, "BASE_SCORE");
     cm_tb.u_apb.read_expect(REG_SYNC_LO, 0, "SYNC_LO");
