@@ -42,10 +42,13 @@ module cm_dma_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Reset is sampled on the clock on purpose, to see the port quiet in reset
+  // Reset is sampled on the clock on purpose, to see the port quiet in reset.
+  // The first edge of a reset is skipped, because from a random start state
+  // the reset takes hold there.
   /* verilator lint_off SYNCASYNCNET */
   assert_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !axi_awvalid_o && !axi_wvalid_o && !axi_bready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
+    !axi_awvalid_o && !axi_wvalid_o && !axi_bready_o);
   /* verilator lint_on SYNCASYNCNET */
 
   assert_control_known :

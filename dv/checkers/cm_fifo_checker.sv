@@ -38,10 +38,11 @@ module cm_fifo_checker #(
   // Reset
   // ==========================================================================
   // The reset is sampled on the clock here on purpose, to see that no
-  // transfer is offered while it is asserted
+  // transfer is offered while it is asserted. The first edge of a reset is
+  // skipped, because from a random start state the reset takes hold there.
   /* verilator lint_off SYNCASYNCNET */
   assert_no_ready_in_reset :
-  assert property (disable iff (1'b0) !active |-> !in_ready_o && !out_valid_o);
+  assert property (disable iff (1'b0) !active ##1 !active |-> !in_ready_o && !out_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================

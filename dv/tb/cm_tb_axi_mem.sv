@@ -31,37 +31,37 @@ module cm_tb_axi_mem
     input  logic                  bready
 );
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // ==========================================================================
   // Settings
   // ==========================================================================
-  int          awready_percent = 100;
-  int          wready_percent  = 100;
-  int          bdelay_max      = 0;
-  int          outstanding_max = 8;
+  int                awready_percent = 100;
+  int                wready_percent = 100;
+  int                bdelay_max = 0;
+  int                outstanding_max = 8;
 
   // Ring bounds per ID, checked on every burst when size is not 0
-  int unsigned ring_base[2];
-  int unsigned ring_size[2];
+  int unsigned       ring_base                [ 2];
+  int unsigned       ring_size                [ 2];
 
   // Error response on the burst of a given number on an ID (counted from reset)
-  int          error_id    = -1;
-  int          error_burst = -1;
-  logic [1:0]  error_resp  = RESP_SLVERR;
+  int                error_id = -1;
+  int                error_burst = -1;
+  logic        [1:0] error_resp = RESP_SLVERR;
 
   // ==========================================================================
   // Statistics
   // ==========================================================================
-  int unsigned bursts;
-  int unsigned beats;
-  int unsigned errors_sent;
-  int unsigned burst_count[16];
-  int unsigned max_outstanding;
-  int unsigned aw_stalls;
-  int unsigned w_stalls;
+  int unsigned       bursts;
+  int unsigned       beats;
+  int unsigned       errors_sent;
+  int unsigned       burst_count              [16];
+  int unsigned       max_outstanding;
+  int unsigned       aw_stalls;
+  int unsigned       w_stalls;
 
   typedef struct {
     int unsigned id;
@@ -103,27 +103,35 @@ module cm_tb_axi_mem
   // Channel checks and memory
   // ==========================================================================
   logic                  aw_pending;
-  logic [AXI_ID_W-1:0]   aw_hold_id;
+  logic [  AXI_ID_W-1:0] aw_hold_id;
   logic [AXI_ADDR_W-1:0] aw_hold_addr;
-  logic [AXI_LEN_W-1:0]  aw_hold_len;
+  logic [ AXI_LEN_W-1:0] aw_hold_len;
   logic                  w_pending;
   logic [AXI_DATA_W-1:0] w_hold_data;
   logic                  w_hold_last;
   logic                  b_pending;
+  int                    reset_edges;
 
   initial begin
-    awready = 1'b0;
-    wready  = 1'b0;
-    bvalid  = 1'b0;
-    bid     = '0;
-    bresp   = '0;
-    prng    = 1;
+    awready     = 1'b0;
+    wready      = 1'b0;
+    bvalid      = 1'b0;
+    bid         = '0;
+    bresp       = '0;
+    prng        = 1;
+    reset_edges = 0;
     forever begin
       @(posedge clk);
+      reset_edges = rst_n ? 0 : reset_edges + 1;
       if (!rst_n) begin
-        if (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0) begin
-          tb_error($sformatf("AXI: valid or bready not low during reset (awvalid %b wvalid %b bready %b)",
-                             awvalid, wvalid, bready));
+        // From a random start state the reset takes hold at the first edge
+        if (reset_edges > 1 && (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0)) begin
+          tb_error($sformatf(
+                   "AXI: valid or bready not low during reset (awvalid %b wvalid %b bready %b)",
+                   awvalid,
+                   wvalid,
+                   bready
+                   ));
         end
         aw_queue.delete();
         b_queue.delete();
@@ -190,12 +198,12 @@ module cm_tb_axi_mem
     burst_t burst;
     int unsigned bytes;
     int unsigned id;
-    id          = int'(awid);
-    burst.id    = id;
-    burst.addr  = awaddr;
-    burst.len   = int'(awlen);
-    burst.resp  = RESP_OKAY;
-    bytes       = (burst.len + 1) * 8;
+    id         = int'(awid);
+    burst.id   = id;
+    burst.addr = awaddr;
+    burst.len  = int'(awlen);
+    burst.resp = RESP_OKAY;
+    bytes      = (burst.len + 1) * 8;
     if (id == error_id && int'(burst_count[id]) == error_burst) begin
       burst.resp = error_resp;
       errors_sent++;
@@ -206,20 +214,27 @@ module cm_tb_axi_mem
     if (awsize !== 3'd3) tb_error($sformatf("AXI: AWSIZE %0d, expected 3", awsize));
     if (awburst !== 2'd1) tb_error($sformatf("AXI: AWBURST %0d, expected INCR", awburst));
     if (awlock !== 1'b0 || awcache !== 4'b0011 || awprot !== 3'b000) begin
-      tb_error($sformatf("AXI: AWLOCK %b AWCACHE %b AWPROT %b not the fixed values",
-                         awlock, awcache, awprot));
+      tb_error($sformatf(
+               "AXI: AWLOCK %b AWCACHE %b AWPROT %b not the fixed values", awlock, awcache, awprot
+               ));
     end
     if (awlen > 15) tb_error($sformatf("AXI: AWLEN %0d above 15", awlen));
     if (awaddr[2:0] != 3'b000) tb_error($sformatf("AXI: AWADDR 0x%08h not 8-byte aligned", awaddr));
     if ((awaddr & 32'hFFF) + bytes > 32'h1000) begin
-      tb_error($sformatf("AXI: burst at 0x%08h of %0d beats crosses a 4 KB boundary", awaddr,
-                         burst.len + 1));
+      tb_error($sformatf(
+               "AXI: burst at 0x%08h of %0d beats crosses a 4 KB boundary", awaddr, burst.len + 1));
     end
     if (id > 1) tb_error($sformatf("AXI: AWID %0d is neither ring", id));
     else if (ring_size[id] != 0) begin
       if (awaddr < ring_base[id] || awaddr + bytes > ring_base[id] + ring_size[id]) begin
-        tb_error($sformatf("AXI: burst at 0x%08h of %0d beats leaves ring %0d (0x%08h + 0x%0h)",
-                           awaddr, burst.len + 1, id, ring_base[id], ring_size[id]));
+        tb_error($sformatf(
+                 "AXI: burst at 0x%08h of %0d beats leaves ring %0d (0x%08h + 0x%0h)",
+                 awaddr,
+                 burst.len + 1,
+                 id,
+                 ring_base[id],
+                 ring_size[id]
+                 ));
       end
     end
     aw_queue.push_back(burst);
@@ -238,17 +253,23 @@ module cm_tb_axi_mem
     burst = aw_queue[0];
     if (wstrb !== 8'hFF) tb_error($sformatf("AXI: WSTRB 0x%02h, expected 0xFF", wstrb));
     if (wlast !== (beat == burst.len)) begin
-      tb_error($sformatf("AXI: WLAST %b on beat %0d of a %0d-beat burst at 0x%08h", wlast, beat,
-                         burst.len + 1, burst.addr));
+      tb_error($sformatf(
+               "AXI: WLAST %b on beat %0d of a %0d-beat burst at 0x%08h",
+               wlast,
+               beat,
+               burst.len + 1,
+               burst.addr
+               ));
     end
-    if (burst.resp == RESP_OKAY) tb_memory[(burst.addr >> 3) + beat] = wdata;
+    if (burst.resp == RESP_OKAY) tb_memory[(burst.addr>>3)+beat] = wdata;
     beats++;
     if (beat == burst.len) begin
       void'(aw_queue.pop_front());
-      beat          = 0;
-      response.id   = burst.id;
+      beat = 0;
+      response.id = burst.id;
       response.resp = burst.resp;
-      response.due  = tb_edge + 1 + (bdelay_max > 0 ? longint'(prng_range(prng, 0, bdelay_max)) : longint'(0));
+      response.due = tb_edge + 1 +
+          (bdelay_max > 0 ? longint'(prng_range(prng, 0, bdelay_max)) : longint'(0));
       b_queue.push_back(response);
     end else begin
       beat++;
@@ -260,7 +281,7 @@ module cm_tb_axi_mem
     int outstanding;
     outstanding = aw_queue.size() + b_queue.size();
     awready = outstanding < outstanding_max && chance(awready_percent);
-    wready  = aw_queue.size() > 0 && chance(wready_percent);
+    wready = aw_queue.size() > 0 && chance(wready_percent);
     if (!b_pending && b_queue.size() > 0 && b_queue[0].due <= tb_edge + 1) b_pending = 1'b1;
     bvalid = b_pending;
     if (b_pending) begin

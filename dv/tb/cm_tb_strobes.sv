@@ -21,11 +21,11 @@ module cm_tb_strobes
     longint edge_k;
   } strobe_t;
 
-  strobe_t                 expected[$];
-  logic [NUM_CHANNELS-1:0] seen    [NUM_CLASSES];
-  int unsigned             per_class[NUM_CLASSES];
-  int unsigned             seen_total;
-  int unsigned             multi_edges;
+  strobe_t                        expected    [          $];
+  logic        [NUM_CHANNELS-1:0] seen        [NUM_CLASSES];
+  int unsigned                    per_class   [NUM_CLASSES];
+  int unsigned                    seen_total;
+  int unsigned                    multi_edges;
 
   // Strobes as sampled at each edge
   always @(posedge clk) begin
@@ -42,10 +42,13 @@ module cm_tb_strobes
 
   function automatic void pull();
     strobe_t strobe;
-    while (cm_model_next_strobe(strobe.ch, strobe.class_id, strobe.edge_k) != 0) begin
+    while (cm_model_next_strobe(
+        strobe.ch, strobe.class_id, strobe.edge_k
+    ) != 0) begin
       if (expected.size() > 0 && strobe.edge_k < expected[$].edge_k) begin
-        tb_error($sformatf("model strobes out of edge order: %0d after %0d", strobe.edge_k,
-                           expected[$].edge_k));
+        tb_error($sformatf(
+                 "model strobes out of edge order: %0d after %0d", strobe.edge_k, expected[$].edge_k
+                 ));
       end
       expected.push_back(strobe);
     end
@@ -64,14 +67,22 @@ module cm_tb_strobes
     while (expected.size() > 0 && expected[0].edge_k <= k) begin
       strobe_t strobe = expected.pop_front();
       if (strobe.edge_k < k) begin
-        tb_error($sformatf("strobe class %0d on channel %0d expected at edge %0d was never checked",
-                           strobe.class_id, strobe.ch, strobe.edge_k));
+        tb_error($sformatf(
+                 "strobe class %0d on channel %0d expected at edge %0d was never checked",
+                 strobe.class_id,
+                 strobe.ch,
+                 strobe.edge_k
+                 ));
       end else if (strobe.ch < 0 || strobe.ch >= NUM_CHANNELS || strobe.class_id < 0
                    || strobe.class_id >= NUM_CLASSES) begin
         tb_error($sformatf("model strobe with channel %0d class %0d", strobe.ch, strobe.class_id));
       end else if (want[strobe.class_id][strobe.ch]) begin
-        tb_error($sformatf("model gives two class %0d strobes on channel %0d at edge %0d",
-                           strobe.class_id, strobe.ch, k));
+        tb_error($sformatf(
+                 "model gives two class %0d strobes on channel %0d at edge %0d",
+                 strobe.class_id,
+                 strobe.ch,
+                 k
+                 ));
       end else begin
         want[strobe.class_id][strobe.ch] = 1'b1;
       end
@@ -87,8 +98,14 @@ module cm_tb_strobes
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (seen[c][ch] !== want[c][ch]) begin
-          tb_error($sformatf("channel %0d class %0d strobe at edge %0d: expected %0b, seen %b",
-                             ch, c, k, want[c][ch], seen[c][ch]));
+          tb_error($sformatf(
+                   "channel %0d class %0d strobe at edge %0d: expected %0b, seen %b",
+                   ch,
+                   c,
+                   k,
+                   want[c][ch],
+                   seen[c][ch]
+                   ));
         end else if (want[c][ch]) begin
           tb_strobes_checked++;
           per_class[c]++;
@@ -98,13 +115,18 @@ module cm_tb_strobes
     end
   endfunction
 
+  int reset_edges = 0;
+
   initial begin
     forever begin
       @(posedge clk);
       #(AT_CHECK);
+      reset_edges = tb_in_reset ? reset_edges + 1 : 0;
       if (tb_in_reset || tb_edge < 0) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (seen[c] !== '0) tb_error($sformatf("class %0d strobe 0x%04h driven during reset", c, seen[c]));
+        // From a random start state the reset takes hold at the first edge
+        for (int c = 0; c < NUM_CLASSES && reset_edges > 1; c++) begin
+          if (seen[c] !== '0)
+            tb_error($sformatf("class %0d strobe 0x%04h driven during reset", c, seen[c]));
         end
       end else begin
         check_edge(tb_edge);
