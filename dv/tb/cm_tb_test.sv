@@ -951,6 +951,47 @@ module cm_tb_test
   endtask
 
   // ==========================================================================
+  // Classification on the trained model
+  // ==========================================================================
+  // Sixteen channels of Poisson pulses until the ring holds the requested
+  // number of records, each also written to the records log for the float
+  // agreement check.
+  task automatic classification(input int records);
+    string record_path;
+    record_path = {outdir, "/records.log"};
+    boot();
+    generator_defaults();
+    pg_set(-1, "amp_min", 200.0);
+    pg_set(-1, "amp_max", 4000.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    cm_tb.u_ring.records_log = $fopen(record_path, "w");
+    enable_channels('1);
+    load_model("model_trained.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 90, 90, 4);
+    start_run();
+    host_start(10000);
+    samples(80);
+    pg_set(-1, "rate_cps", 1.0e6);
+    while (cm_model_counter_sum(0) < records) cycles(53333);
+    pg_set(-1, "rate_cps", 0.0);
+    samples(400);
+    host_stop();
+    stop_run("classification", 1'b0);
+    $fclose(cm_tb.u_ring.records_log);
+    cm_tb.u_ring.records_log = 0;
+    check_log(record_path, "record log");
+  endtask
+
+  function automatic int unsigned cm_model_counter_sum(input int which);
+    int unsigned sum = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) sum += cm_model_counter(ch, which);
+    return sum;
+  endfunction
+
+  // ==========================================================================
   // Histogram
   // ==========================================================================
   task automatic histogram();
@@ -1082,6 +1123,7 @@ module cm_tb_test
   task automatic run(input string name);
     int trees;
     int microseconds;
+    int record_target;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("T=%d", trees)) trees = 0;
@@ -1111,6 +1153,11 @@ module cm_tb_test
         sustained_rate(microseconds);
       end
       "histogram": histogram();
+      "classification": begin
+        if (!$value$plusargs("records=%d", record_target)) record_target = 50000;
+        cm_tb.cycle_budget = 400000 + longint'(record_target) * 120;
+        classification(record_target);
+      end
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
