@@ -77,7 +77,7 @@ module tb_cm_formal;
     latency     = LATENCY_W'($urandom_range(2) == 0 ? $urandom_range(4095, latency_min) :
                                                       $urandom_range(latency_min + 8, latency_min));
     dead_time   = (wait_bound + 2) / 2;
-    if ((latency + 15) / 16 > dead_time) dead_time = (latency + 15) / 16;
+    if ((int'(latency) + 15) / 16 > dead_time) dead_time = (int'(latency) + 15) / 16;
     spacing = 2 * dead_time;
     tree_count = TREE_COUNT_W'(trees);
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
@@ -120,7 +120,7 @@ module tb_cm_formal;
         if (gap[ch] >= spacing && $urandom_range(99) < load_percent) begin
           valid[pair] = 1'b1;
           gap[ch]     = 0;
-          if (ch == watch_channel && watch_idle && !tag_taken && $urandom_range(3) == 0) begin
+          if (ch == int'(watch_channel) && watch_idle && !tag_taken && $urandom_range(3) == 0) begin
             tag[pair] = 1'b1;
             tag_taken    = 1'b1;
             watched++;
@@ -129,7 +129,7 @@ module tb_cm_formal;
       end
       record_valid   <= valid;
       record_odd     <= odd;
-      record_age_two <= NUM_CHAN'($urandom());
+      record_age_two <= (NUM_CHAN / 2)'($urandom());
       record_tag     <= tag;
       tree_class     <= class_e'($urandom());
     end
