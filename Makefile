@@ -70,7 +70,7 @@ include tools/tools.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: ci lint lint-sim lint-syn test elab synth clean
+.PHONY: ci lint lint-sim lint-syn test elab synth formal clean
 
 ci: lint test elab
 
@@ -103,6 +103,17 @@ synth: check-units
 	$(call synth_command,$(TOP),$(SDC),$(STDCELL_LIBS) $(MACRO_LIBS),$(SYNTH_KEEP),$(BUILD)/synth,$(SYN_LIST))
 	$(call synth_report_command,$(BUILD)/synth,$(addprefix --macro ,$(basename $(notdir $(MACRO_LIBS)))) \
 	  $(addprefix --group ,$(AREA_GROUPS)))
+
+# Four-channel proofs of the engine path, outside CI while they run long
+SBY          ?= sby
+FORMAL_TASKS ?= arb release cover_arb cover_release
+
+formal:
+	mkdir -p $(BUILD)/formal
+	status=0; for task in $(FORMAL_TASKS); do \
+	  if $(SBY) -f dv/formal/engine.sby -d $(BUILD)/formal/$$task $$task > $(BUILD)/formal/$$task.log 2>&1; \
+	  then echo "PASS  formal $$task"; else echo "FAIL  formal $$task"; status=1; fi; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)
