@@ -1,3 +1,7 @@
+// ============================================================================
+// cm_rtl.f : unit RTL files of both builds
+// ============================================================================
+
 rtl/cm_adc.sv
 rtl/cm_front.sv
 rtl/cm_wbuf.sv

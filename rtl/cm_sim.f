@@ -1,3 +1,7 @@
+// ============================================================================
+// cm_sim.f : simulation build of cm_top
+// ============================================================================
+
 rtl/cm_pkg.sv
 rtl/lib/cm_sync.sv
 rtl/lib/cm_rst_sync.sv

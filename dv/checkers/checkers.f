@@ -1,3 +1,7 @@
+// ============================================================================
+// checkers.f : bound assertion checkers
+// ============================================================================
+
 dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_hist_checker.sv
 dv/checkers/cm_fab_checker.sv

@@ -1,3 +1,7 @@
+# ============================================================================
+# engine.sby : proofs and covers of the engine path
+# ============================================================================
+
 [tasks]
 arb
 release

@@ -1,3 +1,7 @@
+// ============================================================================
+// formal.f : simulation build of the engine path
+// ============================================================================
+
 rtl/cm_pkg.sv
 rtl/lib/cm_fifo.sv
 rtl/cm_arb.sv

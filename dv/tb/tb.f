@@ -1,3 +1,7 @@
+// ============================================================================
+// tb.f : top-level testbench build
+// ============================================================================
+
 -f rtl/cm_sim.f
 -f dv/checkers/checkers.f
 dv/tb/cm_tb_pkg.sv

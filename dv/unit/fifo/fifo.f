@@ -1,3 +1,7 @@
+// ============================================================================
+// fifo.f : FIFO unit test build
+// ============================================================================
+
 rtl/cm_pkg.sv
 rtl/lib/cm_fifo.sv
 dv/checkers/cm_fifo_checker.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// pair.f : pair datapath unit test build
+// ============================================================================
+
 rtl/cm_pkg.sv
 rtl/lib/cm_sync.sv
 rtl/lib/cm_rst_sync.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// tree.f : tree engine unit test build
+// ============================================================================
+
 rtl/cm_pkg.sv
 rtl/lib/cm_sync.sv
 rtl/lib/cm_rst_sync.sv
