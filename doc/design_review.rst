@@ -13,9 +13,9 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and recomputed latency budgets. Each finding below
 was shown with a failing case. The fix is part of the Comrie-PSD Interface
-Specification, and the last column names the test that covers it (tests are
-listed in the test list, and their status is in the README's known-issues
-list).
+Specification, and the last column names the test that covers it. Tests are
+listed in the test list, and those that fail are listed among the known
+issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +33,9 @@ list).
      - high
      - The last stage of each level resolves the sign over 37 bits with both
        operands sign-extended.
-     - tree unit test (directed extreme operands), ratio log of every
-       top-level test checked with exact fractions
+     - tree unit tests (random trees and directed extreme operands) and
+       the one-pair tests with trained and random models, each ratio log
+       checked with exact fractions
    * - 2
      - Back-to-back pulses with per-level operand registers. The next pulse
        reloads a level's register before the previous pulse's last tree is

@@ -603,6 +603,13 @@ the event ring, sink 1 the waveform ring and sink 2 the histogram. Each sink
 has its own queue, so that one full sink never holds back another, and the
 engine is never stalled.
 
+Waveform capture is not part of this release. The waveform ring registers
+exist and hold their values, and its ring writer and the AXI arbitration
+between the two rings are built, but no capture is ever requested, so no
+waveform entry is written, AWID 1 never appears, and the WAVE interrupt
+causes and WAVE_STOPPED are never set. A record routed to the waveform sink
+is counted in FAB_DROP_WAVE.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 20 60
@@ -697,7 +704,8 @@ the used space is at least RING_WMARK.
 Each entry is written by INCR bursts of at most 16 beats, each starting at the
 entry's start or where the previous burst of the entry ended. A burst ends at
 the entry's end, after 16 beats, at a 4 KB boundary or at the ring end,
-whichever comes first, so no burst crosses a 4 KB boundary or the ring end. The event ring uses AWID 0.
+whichever comes first, so no burst crosses a 4 KB boundary or the ring end.
+The event ring uses AWID 0.
 The two rings share the AW and W channels, alternating by burst when both have
 one ready, and a ring's turn is spent only when its AW is accepted. W beats
 follow the AW order and never precede their burst's AW handshake. Several
@@ -741,9 +749,10 @@ four. Writing HIST_CTRL.CLEAR = 1 starts a sweep of 4,096 cycles that sets
 every bin to 0. A sweep also runs after every reset. Hits that arrive during a
 sweep are dropped and counted in HIST_DROPS. The sweep after reset ends by
 edge 4,200, and a sweep started by a write at edge x ends by edge x + 4,200.
-Tests must not send hits in the 200 edges around a sweep's start or end,
-whose outcome is not specified. STATUS.HIST_CLEARING is set
-while a sweep runs. Bins are read through the histogram window.
+A hit that arrives within 200 edges of a sweep's start or end is either
+counted in its bin or dropped and counted in HIST_DROPS (order free).
+STATUS.HIST_CLEARING is set while a sweep runs. Bins are read through the
+histogram window.
 
 14 Registers
 ============
@@ -1171,8 +1180,8 @@ STATUS.IDLE is set when RUN is clear and nothing is in flight. That means no
 pulse between its trigger and its record in any front end, holding slot or the
 engine, no entry in a release queue, no record in a sink queue, no entry
 queued or outstanding on an enabled ring that is not stopped, no ring
-DRAINING, and no histogram sweep running. Every write that changes timing or classification (the model
-window, MODEL, BASE_SCORE, LATENCY, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
+DRAINING, and no histogram sweep running. Every write that changes timing or
+classification (the model window, MODEL, BASE_SCORE, LATENCY, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
 CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY, CH_ENERGY_OFFSET and
 CH_SCORE_THRESHOLD) is accepted only while IDLE is set. Ring read pointers,
 watermarks and enables, CH_SINKS, the histogram controls, the interrupt
