@@ -37,7 +37,7 @@ module cm_arb_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // The reset is sampled on the clock here on purpose, to see that no tree is issued
+  // The reset is sampled on the clock here to see that no tree is issued
   // while it is asserted. The first edge of a reset is skipped, since flops
   // reset by a low level at power-up settle only there.
   /* verilator lint_off SYNCASYNCNET */

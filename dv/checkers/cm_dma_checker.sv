@@ -42,7 +42,7 @@ module cm_dma_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Reset is sampled on the clock on purpose, to see the port quiet in reset.
+  // Reset is sampled on the clock to see the port quiet in reset.
   // The first edge of a reset is skipped, because from a random start state
   // the reset takes hold there.
   /* verilator lint_off SYNCASYNCNET */

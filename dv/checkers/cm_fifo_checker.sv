@@ -37,7 +37,7 @@ module cm_fifo_checker #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // The reset is sampled on the clock here on purpose, to see that no
+  // The reset is sampled on the clock here to see that no
   // transfer is offered while it is asserted. The first edge of a reset is
   // skipped, because from a random start state the reset takes hold there.
   /* verilator lint_off SYNCASYNCNET */

@@ -35,7 +35,7 @@ module cm_regs_checker
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Reset is sampled on the clock on purpose. The first edge of a reset is
+  // Reset is sampled on the clock to see the outputs quiet in reset. The first edge of a reset is
   // skipped, since flops reset by a low level at power-up settle only there.
   /* verilator lint_off SYNCASYNCNET */
   assert_no_ready_in_reset :

@@ -45,7 +45,7 @@ int  pg_next(int ch);
 void pg_pulse(int ch, double delay_samples, double amplitude, int neutron);
 int  pg_truth(int ch, int index, double *start, double *amplitude);
 
-// Added: number of pulses generated so far on channel ch (random and directed).
+// Number of pulses generated so far on channel ch (random and directed).
 int  pg_count(int ch);
 
 #ifdef __cplusplus

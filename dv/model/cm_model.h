@@ -33,7 +33,7 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
 // *data), 0 when the value depends on timing the model does not track.
 int cm_model_apb_read(int addr, uint32_t *data);
 
-// Added: expected PSLVERR of an APB read (unmapped address, or the model
+// Expected PSLVERR of an APB read (unmapped address, or the model
 // window while not idle).
 int cm_model_apb_read_error(int addr, int idle);
 
@@ -66,7 +66,7 @@ int cm_model_next_strobe(int *ch, int *class_id, int64_t *edge);
 // edge t_i.
 int cm_model_next_record(uint32_t *words, int64_t *edge_hold, int64_t *edge_issue);
 
-// Added: next record routed to the event ring (sink 0) by CH_SINKS, in engine
+// Next record routed to the event ring (sink 0) by CH_SINKS, in engine
 // order, as ten 32-bit halves. Event-queue and ring drops depend on AXI timing
 // and are not modelled, so the ring holds a subsequence of these records.
 int cm_model_next_event(uint32_t *words);
