@@ -141,10 +141,12 @@ def sim2_steps(test, folder, options):
 
 
 def script_steps(test, folder, options):
-    """A check on the files of an earlier test: TOP names that test, FILELIST the script."""
+    """A Python check: TOP names the earlier test whose files it reads (- for none),
+    FILELIST the script."""
     after = str(Path(options.build) / test["top"])
     return [[sys.executable, test["filelist"]] +
-            [word.replace("{after}", after) for word in test["plusargs"]]]
+            [word.replace("{after}", after).replace("{outdir}", str(folder))
+             for word in test["plusargs"]]]
 
 
 def run_test(test, options):
@@ -165,7 +167,8 @@ def run_test(test, options):
             build_reason = options.built.get(str(verilator_build_folder(test, options)))
             if build_reason:
                 steps, reason = [], f"build: {build_reason}"
-        if test["simulator"] == "script" and options.results.get(test["top"], "missing"):
+        if test["simulator"] == "script" and test["top"] != "-" and \
+                options.results.get(test["top"], "missing"):
             steps = []
             reason = f"earlier test {test['top']}: {options.results.get(test['top'], 'not run')}"
         for command in steps:
