@@ -169,7 +169,7 @@ enum {
 #define IRQ_CAUSES    0x1FFFu
 
 // ============================================================================
-// Queue helpers
+// Queues
 // ============================================================================
 static void queue_push(queue_t *queue, const record_t *item) {
   if (queue->count == queue->capacity) {

@@ -31,7 +31,7 @@ static void check(int ok, const char *name, long long got, long long expected) {
   } while (0)
 
 // ============================================================================
-// Stimulus helpers
+// Stimulus
 // ============================================================================
 // Pulse heights above the baseline, starting at sample PULSE_AT
 #define PULSE_AT   100

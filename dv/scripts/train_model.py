@@ -79,7 +79,7 @@ def match(records, labels, isolation):
 # ============================================================================
 # Trees
 # ============================================================================
-def dummy_node():
+def always_right_node():
     # Threshold -2^20 on feature 0 is always taken right
     return {"type": "threshold", "feature": 0, "threshold": FEATURE_MIN}
 
@@ -99,7 +99,7 @@ def gain_of(g_right, h_right, g_total, h_total, lam, min_hess):
 
 
 def best_split(features, grad, hess, allow_ratio, lam, min_hess):
-    best, best_gain = dummy_node(), 1e-9
+    best, best_gain = always_right_node(), 1e-9
     if len(grad) < 2:
         return best
     g_total, h_total = grad.sum(), hess.sum()
