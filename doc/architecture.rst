@@ -1,0 +1,407 @@
+.. ============================================================================
+.. architecture.rst : unit design and internal timing of Comrie-PSD
+.. ============================================================================
+
+=================================
+Comrie-PSD Design Description
+=================================
+
+1 Design
+========
+
+Comrie-PSD is built from the units below in one clock domain with one
+synchronized reset. cm_top connects them point to point, the port types are
+declared in cm_pkg, and a signal is named after its source and destination
+units (front_feat_trigger runs from cm_front to cm_feat). The units are listed
+in the following table with their instance counts and the state they hold.
+
+============  =====  ==========================================================
+Unit          Count  Storage
+============  =====  ==========================================================
+cm_rst_sync   1      reset synchronizer
+cm_time       1      cycle counter, timestamp and its taps, sync synchronizer
+                     (cm_sync), eight CFD lanes (cm_cfd_lane)
+cm_adc        1      held sample, age and index per channel, pair registers
+cm_front      8      31-entry sample history, baseline, trigger and dead-time
+                     state and pulse registers of two channels
+cm_wbuf       8      two 256 x 64 sample RAMs and two fill counts
+cm_feat       8      four trigger contexts and eight pile-up results per
+                     channel, gate sums, token pipeline, result holding
+cm_arb        1      16 holding slots and the issue register
+cm_tree       1      six levels (cm_tree_level) with node RAMs, leaf-pair RAM,
+                     32-entry record memory, leaf sum
+cm_rel        1      16 release queues of 8 entries
+cm_fab        1      event queue of 8 records, histogram queue of 4 hits
+cm_hist       1      4096 x 24 bin RAM and a three-stage binning pipeline
+cm_dma        1      formatter, two ring writers, shared AXI4 port
+cm_regs       1      APB4 sequencer, registers, counters, latency calculator
+============  =====  ==========================================================
+
+Samples enter cm_adc, which takes each channel's sample at its slot edge and
+presents a pair of channels on one pair stream, channel 2p in even cycles and
+channel 2p+1 in odd cycles. cm_front finds the pulses on it and sends one
+trigger event and one gate-end event per pulse to cm_feat. cm_wbuf stores the
+samples and plays them back 40 samples later as the readback stream, from
+which cm_feat takes the features. Because of this delay the whole gate,
+pre-trigger samples included, is read after its trigger is known.
+
+cm_arb holds the feature records and issues each pulse's T trees to cm_tree,
+one tree per cycle. The decision record goes to cm_rel, which drives the
+strobe at the release edge, and to cm_fab, which copies it to the queues of
+cm_dma and cm_hist. cm_regs holds the configuration and the counters and
+gives the host its windows into the model and histogram memories. Cell counts
+and timing slack after synthesis are given in the measured results of the
+README.
+
+2 Cycle convention
+==================
+
+Cycle numbers are those of the Comrie-PSD Interface Specification, section
+3.1. The cycle ending with edge k is the clock period just before rising edge
+k. A register loaded at edge k holds its new value in the cycle ending with
+edge k + 1, and the next register samples it at edge k + 1. The units see
+the reset of cm_rst_sync, asserted asynchronously and released on the clock.
+
+3 Pair datapath
+===============
+
+3.1 cm_adc
+----------
+
+cm_adc keeps, for each channel, the last sample taken, a flag for a sample
+waiting for its slot, the age of that sample and a 10-bit sample index. At a
+slot edge of the channel it takes the waiting sample, or repeats the held one
+on an underrun, and loads the pair stream register. The index advances at
+every slot of an enabled channel, modulo 1024, and is reset to 0. The
+repeated, saturated and age_two fields follow sections 4.1 to 4.3 of the
+specification.
+
+A slot edge s belongs to the run when regs_adc_global_i.run was high in the
+cycle ending with edge s - 1. cm_regs loads run at the completion edge x of
+the APB write, so slot edges from x + 2 on are in the run. cm_front applies
+the same rule to the samples it receives.
+
+3.2 cm_front
+------------
+
+cm_front runs both channels of its pair through one four-stage pipeline,
+because their samples alternate. Stage 0 corrects the polarity, reads the
+history taps and detects the seed. Stage 1 forms the baseline difference, the
+level and the lagged derivative. Stage 2 compares the thresholds and updates
+the trigger state, the baseline tracker, the derivative edge detector, the
+peak window and the long gate. Stage 3 emits the trigger and gate-end events.
+
+The history of the two channels is one interleaved shift register that
+shifts at every edge. It relies on the pair stream presenting a sample of
+each channel every second cycle, so a channel in use must not skip a slot.
+The stamp of a pulse is the cycle number of the trigger sample's port edge
+(slot edge minus age) modulo 8192, and its timestamp is read from the
+time_front_ts_i tap that holds TS at that edge. The dead time comes from
+regs_front_dead_time_i, which is already the effective value of section 9.3
+of the specification.
+
+3.3 cm_wbuf
+-----------
+
+Each channel has its own 256 x 64 RAM. Word w holds sample 4w + l of the
+channel in bits 16 l + 15 to 16 l as {repeated, saturated, code}. Each RAM runs
+an eight-cycle frame set by its own channel's samples. Lanes 0 to 2 are
+gathered in a register and the word is written in the cycle lane 3 is
+presented, the readback word of the next frame is read in the cycle after, and
+the other six cycles are capture slots.
+
+The readback word is fetched right after the write. Its lane 0 is taken from
+the RAM output in the next cycle and the other lanes are held in a register,
+because a capture read in that cycle changes the RAM output afterwards. A
+readback sample is marked valid only when the sample 40 places earlier was
+written, which a fill count from the channel's enable tracks. cm_fab ties the
+capture port off in this release, but the port itself is complete. A capture
+of the word still being gathered returns its old contents, which a capture
+sink must avoid.
+
+3.4 cm_feat
+-----------
+
+cm_feat keeps four pending trigger contexts per channel. At T = 1 the dead
+time can be as short as 10 samples, so four triggers of one channel can wait
+inside the 40-sample readback delay while a fifth pulse is in its gate. The
+contexts and the eight pile-up results per channel shift toward entry 0 at
+each pop, so the head is always a register. A pulse starts when the readback
+stream presents index == gate_start for its channel.
+
+After a register on the readback stream, stage 1 finds the gate position and
+subtracts the baseline, and stage 2 adds the gate sums and tracks the rise
+and the CFD crossing. The finish stage, three cycles after the readback
+presented the last long-gate sample, shifts and saturates the sums, forms the
+48-bit time base in two halves and sends the CFD request. The energy
+multiplier then takes one gain bit per cycle for 16 cycles, followed by a
+shift and clamp and an offset and saturation. A token pipeline carries each
+pulse's channel to the record, whose time_stamp is {time base, q}. The two
+channels of a pair finish on different cycles, so one record output per pair
+is enough.
+
+3.5 cm_time
+-----------
+
+cm_time holds the 13-bit cycle counter and the 48-bit timestamp. The carry
+into the upper 32 bits of the timestamp is registered one edge ahead from the
+lower 16 bits. sync_i and the sync value pass through the same two-flop path,
+so the value loaded is the one seen at the sync edge. Each of the eight CFD
+lanes does the first search step (k = 8) at its input and one further step per
+stage, comparing cross-multiplied residuals in 27 bits.
+
+3.6 Timing
+----------
+
+The timing rules of the pair datapath are given in the following table. A
+request's level is cf P, below is a = v[m_c - 1] and above is b = v[m_c], in
+the terms of the specification, section 7.2.
+
+=====================  ========================================================
+Signal                 Timing rule
+=====================  ========================================================
+time_all_cycle_o       k mod 8192 in the cycle ending with edge k, reset to 0
+time_all_ts_o          TS(k) in the cycle ending with edge k, sync load as in
+                       the specification, section 7.1 (SYNC_DELAY = 4)
+time_front_ts_o[i]     TS(k - i) in the cycle ending with edge k, i = 0 to 3
+                       (TS_HIST_DEPTH = 4)
+time_feat_cfd_o        result valid CFD_LATENCY = 4 cycles after its request,
+                       one request per cycle per lane
+adc_pair_sample_o[p]   loaded at slot edge s with channel 2p (s even) or 2p+1
+                       (s odd), seen in the cycle ending with edge s + 1
+adc_regs_overrun_o,    one-cycle pulse per counted overrun or underrun
+adc_regs_underrun_o
+front_feat_trigger_o   presented at least 8 cycles before the readback stream
+                       presents sample gate_start, which is within
+                       80 - 2 PRE - 8 cycles of the pair stream presenting the
+                       trigger sample
+front_feat_gate_end_o  final pile-up result, presented at least 8 cycles before
+                       the readback of the last long-gate sample
+front_regs_trigger_o,  one-cycle pulse per counted trigger or loss
+front_regs_loss_o
+wbuf_feat_readback_o   in cycle c, the sample of the same channel READ_DELAY =
+                       40 samples before the one on the pair stream in cycle c,
+                       READ_DELAY_CYCLES = 80 cycles after it was live
+wbuf_fab_data_o        ready in the capture slot that accepts the held request,
+                       word valid WBUF_CAPTURE_LATENCY = 2 cycles later
+feat_arb_record_o      valid for one cycle, FEAT_LATENCY = 23 cycles after the
+                       readback of the pulse's last long-gate sample
+=====================  ========================================================
+
+With these delays a pulse is held in cm_arb at t_h = s_t + 2 (LONG - PRE) +
+FEATURE_BASE, where FEATURE_BASE = READ_DELAY_CYCLES - 2 + FEAT_LATENCY + 1 =
+102 as in section 9.1 of the specification. cm_feat pads its pipeline to hold
+FEAT_LATENCY.
+
+4 Engine
+========
+
+4.1 cm_arb
+----------
+
+cm_arb has one holding slot per channel, loaded at the edge after the record
+is presented, and frees it at the grant. The choice for edge t + 1 is made in
+the cycle before it from the slots as they will stand after edge t, with the
+slot granted at t removed, a slot loaded at t added and the pointer moved to
+the granted channel. A pulse held at t can therefore issue at t + 1, which
+keeps the wait within 16 T at T = 1. The tree count T is read from
+regs_arb_global_i.tree_count. NUM_CHAN is 16 in cm_top and the unit must also
+elaborate at 4 for the four-channel proofs.
+
+4.2 cm_tree
+-----------
+
+Level d holds 64 x 2^d node words of 25 bits at address {tree, path}. Each
+level has four stages, which are listed below.
+
+* In stage a the registered address reads the level's RAM.
+* Stage b decodes the node, selects the operands and shifts f_i by k.
+* Stage c forms the radix-4 Booth partial products of f_j x c and the
+  minuend in carry-save form, the first half of the 21 x 12 multiplier.
+* Stage d resolves the sign of the 37-bit difference, takes the branch and
+  forms the next address.
+
+A threshold node runs through the multiplier with a constant of one. The
+leaf pairs are read with the level-5 output, whose path above the last branch
+bit is the pair address, and the leaf sum and the class decision follow. The
+28 edges of ENGINE_DEPTH are the issue register of cm_tree (stage a of level
+0), the 24 level stages, the leaf read, the leaf sum and the decision register.
+
+Only the tree number, the path and the features travel down the levels. The
+rest of the pulse (channel, stamp, time, baseline, sequence) is written into
+the record memory by the pulse's last tree and read one edge before the
+decision. The write slot advances by one at each edge and the read address
+trails it by ENGINE_DEPTH - 2 = 26, so a slot is rewritten only after 32
+edges.
+
+A model window word h below 63 maps to level floor(log2(h + 1)) and path
+h + 1 - 2^level, and words 64 to 95 are the leaf pairs. The window address is
+multiplexed in after the stage a register, which is allowed because the
+window is used only while the engine is idle.
+
+4.3 cm_rel
+----------
+
+cm_rel keeps a queue of 8 entries {13-bit release time, class} per channel.
+The release time and the late check are formed in the cycle after the
+decision register was loaded, so the lead is measured from that edge. A queue
+head is compared with the next edge, and its strobe flop is loaded one edge
+before the release edge. A full queue cannot occur under the dead time of the
+specification, and a bound checker asserts against it.
+
+4.4 Timing
+----------
+
+The timing rules of the engine are given in the following table, where t_h,
+t_i, t_d and t_r are the edges of the specification, sections 9 and 10.
+
+=======================  ======================================================
+Signal                   Timing rule
+=======================  ======================================================
+holding slot             loaded at t_h, the edge after the record is presented
+arb_tree_issue_o         first tree (first = 1) loaded at t_i >= t_h +
+                         ARB_ELIGIBLE (1) when the engine is free, trees 1 to
+                         T - 1 at the following edges, last = 1 on tree T - 1,
+                         no idle edge while a pulse is eligible
+arb_regs_stat_o          issue with each tree, grant with the first tree and
+                         wait_cycles = t_i - t_h
+tree_all_decision_o      loaded at t_d = t_i + T - 1 + ENGINE_DEPTH (28), valid
+                         for one cycle
+tree_regs_model_ready_o  one-cycle pulse with the read data, three edges after
+                         the request
+rel_out_*_o              strobe flop loaded at t_r - 1, seen high at edge t_r
+                         only, t_r = stamp + L modulo 8192
+rel_regs_late_o          one-cycle pulse when (t_r - t_d) mod 8192 is below
+                         RELEASE_SETUP (3) or above 4095, and the decision is
+                         not queued
+=======================  ======================================================
+
+5 Host side
+===========
+
+5.1 cm_regs
+-----------
+
+cm_regs holds the global registers and counters (cm_regs_counter), the idle
+and interrupt logic and the read multiplexer, and it is built around the
+sub-modules below.
+
+* cm_regs_apb sequences APB4 transfers and sends the one-cycle model and
+  histogram requests, with PREADY low until the answer.
+* cm_regs_channel (16) holds a channel's configuration and its trigger,
+  loss, overrun and underrun counters.
+* cm_regs_ring (2) holds a ring's registers and its drop counter.
+* cm_regs_calc computes L_min and the effective dead times, one channel per
+  cycle.
+
+A register write takes effect at the completion edge of its transfer. A TS_LO
+read returns the live lower half at the edge that keeps the upper half for
+the TS_HI read. Model window accesses are refused while the block runs,
+because the engine owns the node memories then.
+
+5.2 cm_fab, cm_hist and cm_dma
+------------------------------
+
+cm_fab decodes each decision through the channel's sink table in its arrival
+cycle. Its event queue is built in flops, because the formatter reads the
+8 x 293-bit head directly.
+
+cm_hist takes hits only in write-slot cycles. Its three-stage binning
+pipeline then lands each RAM read in a read-slot cycle, and the update of the
+bin is written in the write slot three cycles after its read. An update still
+pending for the same bin is forwarded in place of the RAM data, so
+back-to-back hits on one bin are all counted. A clear request during a sweep
+restarts it from bin 0, and hits already taken finish first. A host read is
+served in the first cycle that no hit or sweep uses the RAM.
+
+cm_dma_format turns a decision record into the five words of section 12.1 of
+the specification and keeps it at the head of the fabric queue until its last
+word is taken. Each cm_dma_ring places words at its split pointer and ends a
+burst on the entry's last word, the sixteenth beat, the end of a 4 KB page or
+the ring end. A burst is requested only when its last word is queued, so its W
+beats are not held up. The used space is staged over three cycles, and the
+bytes of accepted entries count as in flight until the staged space catches up,
+which keeps free space from being overstated. A restart is taken only by a ring
+that is stopped or has been disabled since its last restart. cm_dma_axi
+arbitrates AW between the rings by burst and spends a turn at AW acceptance. An
+order queue of 16 bursts sets the W order, and responses are registered before
+they reach the rings.
+
+5.3 Timing
+----------
+
+The timing rules of the host side are given in the following table.
+
+=====================  ========================================================
+Signal                 Timing rule
+=====================  ========================================================
+run                    loaded at the completion edge of the CTRL write
+fab_regs_drop_*_o      one-cycle pulse per copy that found its queue full, or
+                       per copy routed to the waveform sink
+fab_hist_hit_o         accepted by cm_hist at most once every second cycle
+hist_regs_clearing_o   high for the 4096-cycle sweep after reset and after a
+                       regs_hist_clear_i pulse, hits then dropped with a
+                       hist_regs_drop_o pulse
+hist_regs_rdata_o      valid within 16 cycles of the regs_hist_read_i pulse
+regs_dma_restart_i     one-cycle pulse per accepted RING_CTRL.ENABLE = 1 write,
+                       bit 0 event ring and bit 1 waveform ring
+dma_regs_*_event_o     one-cycle drop pulse per dropped entry, error pulse with
+                       its response, watermark as a level
+STATUS.CALC_BUSY       set for at most 40 cycles while L_min and the dead
+                       times are computed, LATENCY and CTRL writes wait with
+                       PREADY low
+=====================  ========================================================
+
+6 Memories
+==========
+
+Every RAM is a cm_ram_1rw or cm_ram_1r1w wrapper with a read latency of one
+edge, modelled in rtl/sim for simulation. On ASAP7 the wrapper takes from its
+table of fakeram (single-port) or fakeregfile (one-read one-write) macros the
+shape with the smallest total outline, each macro with a 4 um placement halo,
+and tiles it in depth and width up to 16 macros. An array of at most 4096 bits
+that would fill less than half of its macros is built in flops, which applies
+to no instance here. The instances are listed in the following table.
+
+==========================  ======  =============  ====================  ======
+Instance                    Count   Depth x width  Macro                 Tiles
+==========================  ======  =============  ====================  ======
+cm_wbuf u_ram               16      256 x 64       fakeram_256x64        1
+cm_tree level 0 u_nodes     1       64 x 25        fakeram7_64x25        1
+cm_tree level 1 u_nodes     1       128 x 25       fakeram7_64x25        2
+cm_tree level 2 u_nodes     1       256 x 25       fakeram7_256x32       1
+cm_tree level 3 u_nodes     1       512 x 25       fakeram7_256x32       2
+cm_tree level 4 u_nodes     1       1024 x 25      fakeram7_256x32       4
+cm_tree level 5 u_nodes     1       2048 x 25      fakeram7_2048x39      1
+cm_tree u_leaves            1       2048 x 32      fakeram7_2048x39      1
+cm_tree u_records           1       32 x 99        fakeregfile_32x46     3
+cm_hist u_bins              1       4096 x 24      fakeram7_2048x39      2
+==========================  ======  =============  ====================  ======
+
+The design uses 33 macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
+are cm_fifo instances in flops.
+
+7 Assertions
+============
+
+The checkers of dv/checkers are bound to their units and compiled into the
+testbench builds. What each one checks is listed in the following table.
+
+=====================  ========================================================
+Checker                Checks
+=====================  ========================================================
+cm_adc_checker         slot pairing, sample ages, repeats and loss pulses
+cm_front_checker       trigger rules, seed, gate ends and trigger event bound
+cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
+cm_feat_checker        contexts, gate start, record latency, CFD round trip
+cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
+cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
+cm_tree_checker        decision order and depth, model access while idle
+cm_rel_checker         no late decision, no full queue, one strobe at a time
+cm_fab_checker         sink decode, occupancy, one drop per refused copy
+cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads
+cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers
+cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting
+cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc
+cm_fifo_checker        flags against the count, stable output while stalled
+=====================  ========================================================
