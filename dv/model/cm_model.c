@@ -1128,6 +1128,8 @@ uint32_t cm_model_counter(int ch, int which) {
     case 1:  return chan->losses;
     case 2:  return chan->overruns;
     case 3:  return chan->underruns;
+    case 4:  return chan->crossings_before;
+    case 5:  return chan->crossings_after;
     default: return 0;
   }
 }

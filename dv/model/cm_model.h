@@ -76,7 +76,8 @@ int cm_model_next_event(uint32_t *words);
 uint32_t cm_model_hist_bin(int bin);
 
 // Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
-// 3 underruns.
+// 3 underruns, 4 pulses whose CFD crossing sample is at or before the trigger
+// sample, 5 pulses whose crossing sample is after it.
 uint32_t cm_model_counter(int ch, int which);
 
 // ============================================================================

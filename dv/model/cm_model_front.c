@@ -205,6 +205,13 @@ static void finish_pulse(int ch) {
   }
   pulse.features[7] = flags;
 
+  // Crossings up to the trigger sample, and after it
+  if (mc <= nt) {
+    chan->crossings_before++;
+  } else {
+    chan->crossings_after++;
+  }
+
   pulse.baseline  = (int)b;
   pulse.stamp     = (int)(chan->open_port & (CMM_STAMP_MOD - 1));
   pulse.seq       = chan->open_seq;

@@ -130,6 +130,8 @@ typedef struct {
 
   // Counters
   uint32_t triggers;
+  uint32_t crossings_before;
+  uint32_t crossings_after;
   uint32_t losses;
   uint32_t overruns;
   uint32_t underruns;
