@@ -527,6 +527,14 @@ module cm_tb_test
     if (cm_tb.u_ring.times_before_wrap == 0 || cm_tb.u_ring.times_after_wrap == 0) begin
       tb_error("sync_in_flight: no record times on both sides of the timestamp wrap");
     end
+
+    // Crossings before and after the trigger sample, whose record times the
+    // scoreboard has compared with the model
+    tb_note($sformatf("sync_in_flight: %0d CFD crossings at or before the trigger sample, %0d after it",
+                      cm_model_counter_sum(4), cm_model_counter_sum(5)));
+    if (cm_model_counter_sum(4) == 0 || cm_model_counter_sum(5) == 0) begin
+      tb_error("sync_in_flight: CFD crossings not seen on both sides of the trigger sample");
+    end
   endtask
 
   // ==========================================================================
