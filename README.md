@@ -122,7 +122,7 @@ for a test, the test of dv/tests.list that printed it.
 | Tests | all pass | 82 passed, 0 failed | `make test` |
 
 The four-channel proofs of `make formal` are listed under the known issues,
-because two of their four tasks fail.
+because one of their four tasks fails and one is bounded.
 
 ## Known issues
 
@@ -141,12 +141,12 @@ corruption or hang in what is built.
 - Timing is known only from the synthesis estimate before placement (+1 ps).
   No layout, hold or fast-corner analysis, equivalence check or gate-level
   simulation has been run, and there is no `make pnr` yet.
-- `make formal`: the engine wait bound, slot ownership and turn rules are
-  proved unbounded (task arb), but "nothing lost or duplicated" and the
-  release-queue properties are proved only to depth 38 (task release). Task
-  cover_arb fails with 3 of its 6 covers unreached (a grant after exactly W
-  cycles on channels 0 and 2, which share a record bus, and at T = 3), and
-  task cover_release does not reach 2 of its 9 covers within its depth.
+- `make formal` fails. The engine wait bound, slot ownership and turn rules
+  are proved unbounded (task arb), but "nothing lost or duplicated" and the
+  release-queue properties are proved only to depth 38 (task release), and
+  task cover_arb fails with 3 of its 6 covers unreached within depth 30 (a
+  grant after exactly W cycles on channels 0 and 2, which share a record bus,
+  and at T = 3). Task cover_release reaches its 9 covers but takes 400 s.
 - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3 and more
   (the formal covers and the tests reach 15 T), so L_min can be up to T - 2
   cycles larger than needed.
@@ -156,8 +156,5 @@ corruption or hang in what is built.
 - The float agreement of 100% says little about quantization, because the
   trained model's float thresholds lie halfway between integers and only its
   leaf rounding can differ from the integer model.
-- sync_in_flight checks record times across a timestamp wrap and sync loads,
-  but does not check that CFD crossings fall both before and after the
-  trigger sample.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
