@@ -1014,7 +1014,8 @@ the waveform ring.
      - entries dropped
 
 RING_BASE and RING_SIZE are refused while the ring is enabled or draining.
-A RING_SIZE below 64 is accepted, and RING_CTRL.ENABLE = 1 is then refused.
+A RING_SIZE below 64, or at or below RING_RPTR, is accepted, and
+RING_CTRL.ENABLE = 1 is then refused.
 
 14.5 Channel registers
 ----------------------

@@ -137,7 +137,10 @@ module cm_regs_ring
   always_comb begin
     refuse_o = 1'b0;
     unique case (offset)
-      RING_CTRL: refuse_o = enable_request_i && (draining_i || (cfg_q.size < SIZE_MIN));
+      // A smaller RING_SIZE may have been written below the read pointer
+      RING_CTRL:
+      refuse_o = enable_request_i &&
+          (draining_i || (cfg_q.size < SIZE_MIN) || (cfg_q.read_ptr >= cfg_q.size));
       RING_BASE, RING_SIZE: refuse_o = cfg_q.enable || draining_i;
       RING_RPTR: refuse_o = (wdata_i & ALIGN_MASK) >= cfg_q.size;
       default: ;

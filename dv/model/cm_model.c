@@ -774,7 +774,8 @@ static int write_ring(int ring, int offset, uint32_t data, int strb) {
   switch (offset) {
     case RING_CTRL:
       value = merge(model.ring_ctrl[ring], data, strb) & 1;
-      if (value && !model.ring_ctrl[ring] && model.ring_size[ring] < 64) {
+      if (value && !model.ring_ctrl[ring] &&
+          (model.ring_size[ring] < 64 || model.ring_rptr[ring] >= model.ring_size[ring])) {
         return 1;
       }
       model.ring_ctrl[ring] = value;
