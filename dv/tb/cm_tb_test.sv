@@ -704,6 +704,14 @@ module cm_tb_test
     cm_tb.u_apb.write_refused(MODEL_WINDOW, 0, 'h3);
     cm_tb.u_apb.write_refused(MODEL_WINDOW + MODEL_LEAF_OFFSET, 0, 'h1);
     cm_tb.u_apb.write_refused(RING_EVENT + RING_CTRL, 1, 'hF);
+
+    // A ring shrunk below its read pointer must not be enabled
+    cm_tb.u_apb.write(RING_EVENT + RING_SIZE, 'h1000);
+    cm_tb.u_apb.write(RING_EVENT + RING_RPTR, 'h200);
+    cm_tb.u_apb.write(RING_EVENT + RING_SIZE, 'h100);
+    cm_tb.u_apb.write_refused(RING_EVENT + RING_CTRL, 1, 'hF);
+    cm_tb.u_apb.write(RING_EVENT + RING_RPTR, 'h0);
+    cm_tb.u_apb.write(RING_EVENT + RING_SIZE, 'h0);
   endtask
 
   task automatic config_while_running();
