@@ -590,7 +590,9 @@ so that every strobe lands exactly L cycles after the port edge of its trigger
 sample. Any number of channels can release at one edge. A sync load has no
 effect on releases.
 
-A decision is late when (t_r - t_d) modulo 8,192 is below R or above 4,095.
+A queue never holds more than eight entries, because the effective dead time
+of section 9.3 spaces a channel's triggers by at least L / 8 cycles. A
+decision is late when (t_r - t_d) modulo 8,192 is below R or above 4,095.
 A late decision is dropped, counted in LATE_COUNT and raises its interrupt
 cause. L_min and the idle-only configuration rule keep this from happening.
 
@@ -1210,6 +1212,8 @@ listed below.
      - Both count (forwarding).
    * - A hit and a clear sweep
      - The hit is dropped and counted in HIST_DROPS.
+   * - An APB read of a bin and a clear sweep
+     - The read returns 0.
    * - The two rings on the AXI port
      - Alternate by burst. The order between rings is free, the order
        within a ring is entry order.
