@@ -72,59 +72,84 @@ module cm_dma_axi
   // ==========================================================================
   // AW round robin
   // ==========================================================================
-  // The AW register is refilled in the cycle of its handshake. The ring
-  // served last is updated only at the handshake, so a turn is spent when
-  // the AXI port accepts the burst.
-  logic                  aw_valid_q;
-  logic [    RING_W-1:0] aw_ring_q;
-  logic [AXI_ADDR_W-1:0] aw_addr_q;
-  logic [    BEAT_W-1:0] aw_len_q;
-  logic [    RING_W-1:0] last_served_q;
-  logic [    RING_W-1:0] last_served;
-  logic [    RING_W-1:0] preferred;
-  logic [    RING_W-1:0] grant;
-  logic                  aw_handshake;
-  logic                  aw_load;
+  // Bursts are taken from the rings into a two-entry buffer whose free slot
+  // is a flop, so the ring side never waits on AWREADY. A turn is spent at
+  // the take, because every taken burst is issued and in take order.
+  typedef struct packed {
+    logic [RING_W-1:0]     ring;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [BEAT_W-1:0]     len;
+  } aw_entry_t;
 
-  assign aw_handshake = aw_valid_q && axi_awready_i;
-  assign aw_load      = !aw_valid_q || axi_awready_i;
-  assign last_served  = aw_handshake ? aw_ring_q : last_served_q;
-  assign preferred    = ~last_served;
+  aw_entry_t              aw_in;
+  aw_entry_t              aw_out_q;
+  aw_entry_t              aw_skid_q;
+  logic                   aw_out_valid_q;
+  logic                   aw_skid_valid_q;
+  logic      [RING_W-1:0] last_taken_q;
+  logic      [RING_W-1:0] preferred;
+  logic      [RING_W-1:0] grant;
+  logic                   aw_take;
+  logic                   aw_handshake;
+  logic                   aw_out_free;
+  logic                   aw_out_load;
+
+  assign preferred    = ~last_taken_q;
   assign grant        = ring_axi_aw_valid_i[preferred] ? preferred : ~preferred;
+  assign aw_take      = !aw_skid_valid_q && |ring_axi_aw_valid_i;
+  assign aw_handshake = aw_out_valid_q && axi_awready_i;
+  assign aw_out_free  = !aw_out_valid_q || axi_awready_i;
+  assign aw_out_load  = aw_out_free && (aw_skid_valid_q || aw_take);
+
+  assign aw_in.ring   = grant;
+  assign aw_in.addr   = ring_axi_aw_addr_i[grant];
+  assign aw_in.len    = ring_axi_aw_len_i[grant];
 
   always_comb begin
     axi_ring_aw_take_o = '0;
-    if (aw_load && ring_axi_aw_valid_i[grant]) begin
+    if (aw_take) begin
       axi_ring_aw_take_o[grant] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q    <= 1'b0;
-      aw_ring_q     <= '0;
-      aw_addr_q     <= '0;
-      aw_len_q      <= '0;
-      last_served_q <= RING_W'(NUM_RINGS - 1);
+      aw_out_valid_q  <= 1'b0;
+      aw_skid_valid_q <= 1'b0;
+      last_taken_q    <= RING_W'(NUM_RINGS - 1);
     end else begin
-      if (aw_load) begin
-        aw_valid_q <= |ring_axi_aw_valid_i;
+      if (aw_out_free) begin
+        aw_out_valid_q <= aw_skid_valid_q || aw_take;
       end
-      if (aw_load && |ring_axi_aw_valid_i) begin
-        aw_ring_q <= grant;
-        aw_addr_q <= ring_axi_aw_addr_i[grant];
-        aw_len_q  <= ring_axi_aw_len_i[grant];
+      if (aw_out_free) begin
+        aw_skid_valid_q <= 1'b0;
+      end else if (aw_take) begin
+        aw_skid_valid_q <= 1'b1;
       end
-      if (aw_handshake) begin
-        last_served_q <= aw_ring_q;
+      if (aw_take) begin
+        last_taken_q <= grant;
       end
     end
   end
 
-  assign axi_awvalid_o = aw_valid_q;
-  assign axi_awid_o    = AXI_ID_W'(aw_ring_q);
-  assign axi_awaddr_o  = aw_addr_q;
-  assign axi_awlen_o   = AXI_LEN_W'(aw_len_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_out_q  <= '0;
+      aw_skid_q <= '0;
+    end else begin
+      if (aw_out_load) begin
+        aw_out_q <= aw_skid_valid_q ? aw_skid_q : aw_in;
+      end
+      if (aw_take && !aw_out_free) begin
+        aw_skid_q <= aw_in;
+      end
+    end
+  end
+
+  assign axi_awvalid_o = aw_out_valid_q;
+  assign axi_awid_o    = AXI_ID_W'(aw_out_q.ring);
+  assign axi_awaddr_o  = aw_out_q.addr;
+  assign axi_awlen_o   = AXI_LEN_W'(aw_out_q.len);
 
   // ==========================================================================
   // W order
@@ -147,8 +172,8 @@ module cm_dma_axi
   logic                               order_pop;
   logic   [$clog2(ORDER_DEPTH+1)-1:0] order_count;
 
-  assign order_in.ring = aw_ring_q;
-  assign order_in.len  = aw_len_q;
+  assign order_in.ring = aw_out_q.ring;
+  assign order_in.len  = aw_out_q.len;
 
   cm_fifo #(
       .WIDTH(ORDER_W),
@@ -170,51 +195,72 @@ module cm_dma_axi
   // ==========================================================================
   // W data
   // ==========================================================================
-  logic                  w_valid_q;
-  logic [AXI_DATA_W-1:0] w_data_q;
-  logic                  w_last_q;
-  logic [    BEAT_W-1:0] w_beat_q;
-  logic                  w_space;
-  logic                  w_load;
+  // Beats pass through a two-entry buffer like the AW requests, so the take
+  // from the ring and the order queue pop do not depend on WREADY.
+  typedef struct packed {
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
+  } w_entry_t;
+
+  w_entry_t              w_in;
+  w_entry_t              w_out_q;
+  w_entry_t              w_skid_q;
+  logic                  w_out_valid_q;
+  logic                  w_skid_valid_q;
+  logic     [BEAT_W-1:0] w_beat_q;
+  logic                  w_take;
+  logic                  w_out_free;
+  logic                  w_out_load;
   logic                  w_last;
 
-  assign w_space   = !w_valid_q || axi_wready_i;
-  assign w_load    = w_space && order_out_valid && ring_axi_w_valid_i[order_out.ring];
-  assign w_last    = w_beat_q == order_out.len;
-  assign order_pop = w_load && w_last;
+  assign w_take     = !w_skid_valid_q && order_out_valid && ring_axi_w_valid_i[order_out.ring];
+  assign w_last     = w_beat_q == order_out.len;
+  assign order_pop  = w_take && w_last;
+  assign w_out_free = !w_out_valid_q || axi_wready_i;
+  assign w_out_load = w_out_free && (w_skid_valid_q || w_take);
+
+  assign w_in.last  = w_last;
+  assign w_in.data  = ring_axi_w_data_i[order_out.ring];
 
   always_comb begin
     axi_ring_w_take_o = '0;
-    if (w_load) begin
+    if (w_take) begin
       axi_ring_w_take_o[order_out.ring] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_last_q  <= 1'b0;
-      w_beat_q  <= '0;
+      w_out_valid_q  <= 1'b0;
+      w_skid_valid_q <= 1'b0;
+      w_beat_q       <= '0;
     end else begin
-      if (w_space) begin
-        w_valid_q <= w_load;
+      if (w_out_free) begin
+        w_out_valid_q <= w_skid_valid_q || w_take;
       end
-      if (w_load) begin
-        w_last_q <= w_last;
+      if (w_out_free) begin
+        w_skid_valid_q <= 1'b0;
+      end else if (w_take) begin
+        w_skid_valid_q <= 1'b1;
+      end
+      if (w_take) begin
         w_beat_q <= w_last ? '0 : w_beat_q + BEAT_W'(1);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_load) begin
-      w_data_q <= ring_axi_w_data_i[order_out.ring];
+    if (w_out_load) begin
+      w_out_q <= w_skid_valid_q ? w_skid_q : w_in;
+    end
+    if (w_take && !w_out_free) begin
+      w_skid_q <= w_in;
     end
   end
 
-  assign axi_wvalid_o = w_valid_q;
-  assign axi_wdata_o  = w_data_q;
-  assign axi_wlast_o  = w_last_q;
+  assign axi_wvalid_o = w_out_valid_q;
+  assign axi_wdata_o  = w_out_q.data;
+  assign axi_wlast_o  = w_out_q.last;
 
   // ==========================================================================
   // B

@@ -113,6 +113,9 @@ module cm_dma_ring
   logic         [           AXI_ADDR_W-1:0] space_free_q;
   logic                                     watermark_q;
   logic         [           INFLIGHT_W-1:0] inflight_q;
+  logic                                     fit_valid_q;
+  logic                                     fits_q;
+  logic         [               NEED_W-1:0] need_q;
   logic         [               NEED_W-1:0] commit_bytes_q     [SPACE_LATENCY];
   logic         [        ENTRY_COUNT_W-1:0] entries_q;
   logic         [        ENTRY_COUNT_W-1:0] drop_pending_q;
@@ -139,6 +142,9 @@ module cm_dma_ring
   logic         [ $clog2(DATA_DEPTH+1)-1:0] data_count;
   logic         [$clog2(BURST_DEPTH+1)-1:0] burst_count;
   logic         [$clog2(OUTSTANDING+1)-1:0] pending_count;
+  logic                                     b_okay;
+  logic                                     commit;
+  logic                                     error;
 
   // ==========================================================================
   // Restart
@@ -153,7 +159,14 @@ module cm_dma_ring
   // ==========================================================================
   // Entry head decision
   // ==========================================================================
+  // The fit of a head word is registered, and it is used only when the same
+  // word was waiting at the head in the previous cycle. The margin between
+  // free space and inflight_q can shrink only at an accept, a restart or an
+  // error, none of which happen while the word waits, so the registered
+  // decision is exact. A head word that was not seen the cycle before waits
+  // one cycle.
   logic                  head;
+  logic                  head_waiting;
   logic [    NEED_W-1:0] need;
   logic [INFLIGHT_W-1:0] inflight_plus_need;
   logic                  fits;
@@ -166,12 +179,27 @@ module cm_dma_ring
   logic                  entry_drop;
 
   assign head               = split_state_q == SPLIT_HEAD;
+  assign head_waiting       = head && src_ring_word_i.valid && src_ring_word_i.first;
   assign need               = {src_ring_word_i.words, WORD_SHIFT'(0)};
   assign inflight_plus_need = inflight_q + INFLIGHT_W'(need);
   assign fits               = space_free_q >= AXI_ADDR_W'(inflight_plus_need);
   assign open               = enable && !stopped_q && !was_disabled_q;
-  assign keep               = open && fits;
+  assign keep               = open && fits_q;
   assign room               = data_in_ready && burst_in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_valid_q <= 1'b0;
+      fits_q      <= 1'b0;
+      need_q      <= '0;
+    end else begin
+      fit_valid_q <= head_waiting && !word_take && settle_q == '0 && !restart && !error;
+      if (head_waiting) begin
+        fits_q <= fits;
+        need_q <= need;
+      end
+    end
+  end
 
   always_comb begin
     ring_src_ready_o = 1'b0;
@@ -179,7 +207,7 @@ module cm_dma_ring
       SPLIT_HEAD: begin
         if (!src_ring_word_i.first) begin
           ring_src_ready_o = 1'b1;
-        end else if (settle_q == '0) begin
+        end else if (settle_q == '0 && fit_valid_q) begin
           ring_src_ready_o = keep ? room : 1'b1;
         end
       end
@@ -318,10 +346,6 @@ module cm_dma_ring
   // ==========================================================================
   // A burst handed to the AXI port is always accepted there, so it is
   // tracked from the hand-over. AXI returns responses of one ID in order.
-  logic b_okay;
-  logic commit;
-  logic error;
-
   cm_fifo #(
       .WIDTH(PENDING_W),
       .DEPTH(OUTSTANDING)
@@ -422,7 +446,7 @@ module cm_dma_ring
   logic [INFLIGHT_W-1:0] inflight_grow;
 
   assign inflight_keep = inflight_q - INFLIGHT_W'(commit_bytes_q[SPACE_LATENCY-1]);
-  assign inflight_grow = inflight_plus_need - INFLIGHT_W'(commit_bytes_q[SPACE_LATENCY-1]);
+  assign inflight_grow = inflight_keep + INFLIGHT_W'(need_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,8 +508,8 @@ module cm_dma_ring
   assign ring_regs_status_o.stopped = stopped_q;
   assign ring_regs_status_o.draining  = stopped_q ? in_flight
       : !enable && (in_flight || split_state_q == SPLIT_WRITE);
-  assign ring_regs_status_o.busy      = enable && !stopped_q
-      && (in_flight || !head || src_ring_word_i.valid || drop_emit);
+  assign ring_regs_status_o.busy      = ring_regs_status_o.draining || (enable && !stopped_q
+      && (in_flight || !head || src_ring_word_i.valid || drop_emit));
 
   assign ring_regs_event_o.drop = drop_emit;
   assign ring_regs_event_o.error = error_q;

@@ -33,7 +33,10 @@ module cm_dma_checker
     input logic                  axi_wready_i,
     input logic [  AXI_ID_W-1:0] axi_bid_i,
     input logic                  axi_bvalid_i,
-    input logic                  axi_bready_o
+    input logic                  axi_bready_o,
+
+    input logic order_push,
+    input logic order_in_ready
 );
 
   localparam int unsigned ORDER_DEPTH = 64;
@@ -159,6 +162,11 @@ module cm_dma_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_wvalid_o && order_waiting |-> axi_wlast_o == expected_last);
 
+  // The order queue push has no back-pressure, so it must never find the
+  // queue full.
+  assert_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_in_ready);
+
   assert_order_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     order_tail_q - order_head_q < ORDER_DEPTH);
@@ -183,6 +191,11 @@ module cm_dma_checker
       end
     end
   end
+
+  // A B response with an unknown ID, or for a ring with nothing
+  // outstanding, would be dropped without a trace.
+  assert_b_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_handshake |-> axi_bid_i < 2);
 
   assert_b_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -255,5 +268,7 @@ bind cm_dma cm_dma_checker u_cm_dma_checker (
     .axi_wready_i           (axi_wready_i),
     .axi_bid_i              (axi_bid_i),
     .axi_bvalid_i           (axi_bvalid_i),
-    .axi_bready_o           (axi_bready_o)
+    .axi_bready_o           (axi_bready_o),
+    .order_push             (u_axi.aw_handshake),
+    .order_in_ready         (u_axi.order_in_ready)
 );

@@ -23,6 +23,8 @@ module cm_dma_ring_checker
     input logic                          pending_out_valid,
     input logic                          stopped_q,
     input logic                          entry_accept,
+    input logic                          fits,
+    input logic                          pending_in_ready,
     input logic                          word_write,
     input logic                          data_in_ready,
     input logic                          burst_in_valid,
@@ -88,6 +90,9 @@ module cm_dma_ring_checker
   assert_w_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_w_take_i |-> owed_q != '0);
 
+  assert_pending_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_aw_take_i |-> pending_in_ready);
+
   assert_b_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_ring_b_valid_i |-> pending_out_valid);
 
@@ -99,6 +104,11 @@ module cm_dma_ring_checker
 
   assert_no_accept_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> !entry_accept);
+
+  // The fit is decided a cycle early, and the space can only have grown
+  // since, so it still holds at the accept.
+  assert_accept_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_accept |-> fits);
 
   assert_inflight_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inflight_q[INFLIGHT_W-1]);
@@ -122,6 +132,8 @@ bind cm_dma_ring cm_dma_ring_checker #(
     .pending_out_valid  (pending_out_valid),
     .stopped_q          (stopped_q),
     .entry_accept       (entry_accept),
+    .fits               (fits),
+    .pending_in_ready   (pending_in_ready),
     .word_write         (word_write),
     .data_in_ready      (data_in_ready),
     .burst_in_valid     (burst_in_valid),
