@@ -855,8 +855,55 @@ module cm_tb_test
         end
       end
     end
-    if (cm_tb.u_axi.errors_sent != 2) tb_error($sformatf("ring_error: %0d error responses sent, 2 planned",
+    ring_error_draining();
+    if (cm_tb.u_axi.errors_sent != 3) tb_error($sformatf("ring_error: %0d error responses sent, 3 planned",
                                                         cm_tb.u_axi.errors_sent));
+  endtask
+
+  // A stopped ring with a response still held back keeps STATUS.IDLE low
+  task automatic ring_error_draining();
+    string       label;
+    int unsigned value;
+    int          wait_edges;
+    label = "ring_error draining";
+
+    // Every response is held until released below
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 1_000_000_000);
+    cm_tb.u_axi.inject_error(0, int'(cm_tb.u_axi.burst_count[0]), 2'b10);
+    start_run();
+    samples(80);
+    fire(0, 1.0, 2000.0, 0);
+    fire(1, 1.0, 2500.0, 1);
+    wait_edges = 0;
+    while (cm_tb.u_axi.b_queue.size() < 2 && wait_edges < 20000) begin
+      @(posedge cm_tb.clk);
+      wait_edges++;
+    end
+    if (cm_tb.u_axi.b_queue.size() < 2) tb_error($sformatf("%s: fewer than two bursts written", label));
+    cm_tb.u_apb.write(REG_CTRL, 0);
+
+    // Release the error response only, and wait for the last strobe
+    foreach (cm_tb.u_axi.b_queue[index]) cm_tb.u_axi.b_queue[index].due = 2_000_000_000;
+    cm_tb.u_axi.b_queue[0].due = 0;
+    wait_edges = 0;
+    do begin
+      cycles(8);
+      wait_edges += 8;
+      cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+    end while (!value[RING_ST_STOPPED] && wait_edges < 20000);
+    cycles(latency + 1000);
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+    if (!value[RING_ST_STOPPED] || !value[RING_ST_DRAINING]) begin
+      tb_error($sformatf("%s: RING_STATUS 0x%02h not STOPPED and DRAINING", label, value));
+    end
+    read_status(value);
+    if (value[STATUS_IDLE]) tb_error($sformatf("%s: STATUS.IDLE set with a response outstanding", label));
+
+    foreach (cm_tb.u_axi.b_queue[index]) cm_tb.u_axi.b_queue[index].due = 0;
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    stop_run(label, 1'b1);
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_EVENT_ERROR);
+    cm_tb.u_ring.restart();
   endtask
 
   task automatic reset_under_traffic();
