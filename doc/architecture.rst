@@ -323,9 +323,12 @@ beats are not held up. The used space is staged over three cycles, and the
 bytes of accepted entries count as in flight until the staged space catches up,
 which keeps free space from being overstated. A restart is taken only by a ring
 that is stopped or has been disabled since its last restart. cm_dma_axi
-arbitrates AW between the rings by burst and spends a turn at AW acceptance. An
-order queue of 16 bursts sets the W order, and responses are registered before
-they reach the rings.
+arbitrates AW between the rings by burst and spends a turn when a burst is
+taken into its two-entry AW output buffer. W beats pass through a two-entry
+output buffer as well, so AWREADY and WREADY only move data between the output
+registers and no ring state depends on them in the same cycle. An order queue
+of 16 bursts sets the W order, and responses are registered before they reach
+the rings.
 
 5.3 Timing
 ----------

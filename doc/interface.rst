@@ -709,7 +709,9 @@ the entry's end, after 16 beats, at a 4 KB boundary or at the ring end,
 whichever comes first, so no burst crosses a 4 KB boundary or the ring end.
 The event ring uses AWID 0.
 The two rings share the AW and W channels, alternating by burst when both have
-one ready, and a ring's turn is spent only when its AW is accepted. W beats
+one ready. A ring's turn is spent only when its burst is taken into the AXI
+port's two-entry output buffer, from which every burst is issued in the order
+taken, so a burst granted is always served. W beats
 follow the AW order and never precede their burst's AW handshake. Several
 bursts can be outstanding. Payloads are stable while valid is high and ready
 is low.
