@@ -150,14 +150,22 @@ module cm_feat
   logic                                       stage2_odd;
   logic                                       stage2_first;
   logic                                       stage2_last;
-  logic                                       stage2_short;
-  logic                                       stage2_tail1;
-  logic                                       stage2_tail2;
   logic                                       stage2_rise;
-  logic     [WINDOW_W-1:0]                    stage2_position;
+  logic     [OFFSET_W-1:0]                    stage2_offset;
   value_t                                     stage2_value;
+  value_t                                     stage2_short_value;
+  value_t                                     stage2_tail1_value;
+  value_t                                     stage2_tail2_value;
+  sum_t                                       stage2_short_base;
+  sum_t                                       stage2_long_base;
+  sum_t                                       stage2_tail1_base;
+  sum_t                                       stage2_tail2_base;
+  logic     [  RISE_W-1:0]                    stage2_rise_base;
+  logic                                       stage2_found_ten_base;
+  logic                                       stage2_found_ninety_base;
+  logic                                       stage2_crossed_base;
   logic                                       stage2_saturated;
-  logic                                       stage2_repeated;
+  logic                                       stage2_underrun;
 
   sum_t     [         1:0]                    short_sum_q;
   sum_t     [         1:0]                    long_sum_q;
@@ -168,7 +176,7 @@ module cm_feat
   logic     [         1:0]                    found_ninety_q;
   logic     [         1:0]                    crossed_q;
   logic     [         1:0]                    early_q;
-  logic     [         1:0][     WINDOW_W-1:0] cross_position_q;
+  logic     [         1:0][     OFFSET_W-1:0] time_offset_q;
   value_t   [         1:0]                    cross_below_q;
   value_t   [         1:0]                    cross_above_q;
   logic     [         1:0]                    saturated_q;
@@ -184,8 +192,6 @@ module cm_feat
   logic                                       found_ninety;
   logic                                       crossing;
   logic                                       crossed_next;
-  logic                                       saturated_next;
-  logic                                       underrun_next;
 
   logic     [         1:0]                    mult_busy_q;
   logic     [         1:0][ PRODUCT_HI_W-1:0] product_high_q;
@@ -208,9 +214,9 @@ module cm_feat
     logic     [CONTEXT_CNT_W-1:0] context_slot;
     context_t                     pushed;
 
-    assign trigger_push = front_feat_trigger_i.valid && (front_feat_trigger_i.odd == ch[0]) &&
-        (context_count[ch] != CONTEXT_CNT_W'(CONTEXT_DEPTH));
     assign context_pop = start[ch];
+    assign trigger_push = front_feat_trigger_i.valid && (front_feat_trigger_i.odd == ch[0]) &&
+        ((context_count[ch] != CONTEXT_CNT_W'(CONTEXT_DEPTH)) || context_pop);
 
     assign pushed.gate_start = front_feat_trigger_i.gate_start;
     assign pushed.stamp = front_feat_trigger_i.stamp;
@@ -289,9 +295,9 @@ module cm_feat
     logic                    pileup_push;
     logic                    pileup_pop;
 
-    assign pileup_push = front_feat_gate_end_i.valid && (front_feat_gate_end_i.odd == ch[0]) &&
-        (pileup_count[ch] != PILEUP_CNT_W'(PILEUP_DEPTH));
     assign pileup_pop = token_q[0].valid && (token_q[0].odd == ch[0]) && (pileup_count[ch] != '0);
+    assign pileup_push = front_feat_gate_end_i.valid && (front_feat_gate_end_i.odd == ch[0]) &&
+        ((pileup_count[ch] != PILEUP_CNT_W'(PILEUP_DEPTH)) || pileup_pop);
     assign pileup_slot = pileup_pop ? pileup_count[ch] - PILEUP_CNT_W'(1) : pileup_count[ch];
 
     // Shifts toward entry 0 at every pop, like the contexts
@@ -342,15 +348,15 @@ module cm_feat
         tail1_sum_q[ch] <= tail1_next;
         tail2_sum_q[ch] <= tail2_next;
         rise_q[ch]      <= rise_next;
-        saturated_q[ch] <= saturated_next;
-        underrun_q[ch]  <= underrun_next;
+        saturated_q[ch] <= stage2_saturated;
+        underrun_q[ch]  <= stage2_underrun;
         previous_q[ch]  <= stage2_value;
       end
       if (update && crossing) begin
-        early_q[ch]          <= stage2_first;
-        cross_position_q[ch] <= stage2_position;
-        cross_below_q[ch]    <= previous_q[ch];
-        cross_above_q[ch]    <= stage2_value;
+        early_q[ch]       <= stage2_first;
+        time_offset_q[ch] <= stage2_offset;
+        cross_below_q[ch] <= previous_q[ch];
+        cross_above_q[ch] <= stage2_value;
       end
     end
 
@@ -392,21 +398,48 @@ module cm_feat
   end
 
   // ==========================================================================
-  // Stage 1: gate position, baseline subtraction
+  // Stage 1: gate position, baseline subtraction, stage 2 operands
   // ==========================================================================
-  logic                odd_live;
-  logic [SAMPLE_W-1:0] signal;
-  logic [SAMPLE_W-1:0] baseline_live;
-  logic [  GATE_W-1:0] position_live;
-  logic [  GATE_W-1:0] rise_end;
+  // A channel's samples are two cycles apart, so its sums and flags are
+  // already updated by its previous stage 2 when stage 1 reads them. Stage 1
+  // clears them at the gate start and applies the gate masks, which leaves a
+  // bare add in stage 2.
+  logic                       odd_live;
+  logic                       first_live;
+  logic        [SAMPLE_W-1:0] signal;
+  logic        [SAMPLE_W-1:0] baseline_live;
+  logic        [  GATE_W-1:0] position_live;
+  logic        [  GATE_W-1:0] rise_end;
+  logic                       in_short;
+  logic                       in_tail1;
+  logic                       in_tail2;
+  value_t                     value_live;
+  logic signed [OFFSET_W-1:0] offset_live;
 
   assign odd_live = readback_q.odd;
+  assign first_live = start[odd_live];
   assign signal = regs_feat_channel_i[odd_live].polarity ? ~readback_q.code : readback_q.code;
-  assign baseline_live = start[odd_live] ? head[odd_live].baseline : active[odd_live].baseline;
+  assign baseline_live = first_live ? head[odd_live].baseline : active[odd_live].baseline;
   assign position_live = position[odd_live];
   assign rise_end      = GATE_W'(regs_feat_channel_i[odd_live].pre_trigger) + GATE_W'(regs_feat_channel_i[odd_live].peak_window);
   assign last_live = (position_live == regs_feat_channel_i[odd_live].long_len - GATE_W'(1));
+  assign in_short = (position_live < regs_feat_channel_i[odd_live].short_len);
+  assign in_tail1 = (position_live >= regs_feat_channel_i[odd_live].tail1_start);
+  assign in_tail2 = (position_live >= regs_feat_channel_i[odd_live].tail2_start);
+  assign value_live = $signed({1'b0, signal}) - $signed({1'b0, baseline_live});
 
+  // Time base offset of a crossing at this sample
+  always_comb begin
+    if (first_live) begin
+      offset_live = -(OFFSET_W'(regs_feat_channel_i[odd_live].pre_trigger) <<< 1);
+    end else begin
+      offset_live = (OFFSET_W'(position_live[WINDOW_W-1:0]) - OFFSET_W'(1) -
+                     OFFSET_W'(regs_feat_channel_i[odd_live].pre_trigger)) <<< 1;
+    end
+  end
+
+  // The channel of stage 2 selects the record's channel and holds between
+  // gates. The other stage 2 fields are used only with stage2_valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage2_valid <= 1'b0;
@@ -415,25 +448,37 @@ module cm_feat
     end
   end
 
-  // The channel of stage 2 selects the record's channel and holds between
-  // gates. The other stage 2 fields are used only with stage2_valid.
-  always_ff @(posedge clk_i) begin
-    if (in_gate[odd_live]) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_odd <= 1'b0;
+    end else if (in_gate[odd_live]) begin
       stage2_odd <= odd_live;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage2_first     <= start[odd_live];
-    stage2_last      <= last_live;
-    stage2_short     <= (position_live < regs_feat_channel_i[odd_live].short_len);
-    stage2_tail1     <= (position_live >= regs_feat_channel_i[odd_live].tail1_start);
-    stage2_tail2     <= (position_live >= regs_feat_channel_i[odd_live].tail2_start);
-    stage2_rise      <= (position_live < rise_end);
-    stage2_position  <= position_live[WINDOW_W-1:0];
-    stage2_value     <= $signed({1'b0, signal}) - $signed({1'b0, baseline_live});
-    stage2_saturated <= readback_q.saturated;
-    stage2_repeated  <= readback_q.repeated;
+    stage2_first       <= first_live;
+    stage2_last        <= last_live;
+    stage2_rise        <= (position_live < rise_end);
+    stage2_offset      <= offset_live;
+    stage2_value       <= value_live;
+    stage2_short_value <= in_short ? value_live : '0;
+    stage2_tail1_value <= in_tail1 ? value_live : '0;
+    stage2_tail2_value <= in_tail2 ? value_live : '0;
+  end
+
+  // Running sums and flags, cleared at the gate start
+  always_ff @(posedge clk_i) begin
+    stage2_short_base        <= first_live ? '0 : short_sum_q[odd_live];
+    stage2_long_base         <= first_live ? '0 : long_sum_q[odd_live];
+    stage2_tail1_base        <= first_live ? '0 : tail1_sum_q[odd_live];
+    stage2_tail2_base        <= first_live ? '0 : tail2_sum_q[odd_live];
+    stage2_rise_base         <= first_live ? '0 : rise_q[odd_live];
+    stage2_found_ten_base    <= found_ten_q[odd_live] && !first_live;
+    stage2_found_ninety_base <= found_ninety_q[odd_live] && !first_live;
+    stage2_crossed_base      <= crossed_q[odd_live] && !first_live;
+    stage2_saturated         <= (saturated_q[odd_live] && !first_live) || readback_q.saturated;
+    stage2_underrun          <= (underrun_q[odd_live] && !first_live) || readback_q.repeated;
   end
 
   // ==========================================================================
@@ -442,7 +487,6 @@ module cm_feat
   value_t                     peak2;
   logic signed [   TEN_W-1:0] nine_peak2;
   logic        [ LEVEL_W-1:0] level2;
-  sum_t                       value_wide;
   logic signed [   TEN_W-1:0] ten_value;
   logic signed [SCALED_W-1:0] scaled_value;
   logic                       above_ten;
@@ -452,7 +496,6 @@ module cm_feat
   assign peak2 = active[stage2_odd].peak;
   assign nine_peak2 = active[stage2_odd].nine_peak;
   assign level2 = active[stage2_odd].level;
-  assign value_wide = SUM_W'(stage2_value);
   assign ten_value = (TEN_W'(stage2_value) <<< 3) + (TEN_W'(stage2_value) <<< 1);
   assign scaled_value = SCALED_W'(stage2_value) <<< BASELINE_FRAC;
 
@@ -460,23 +503,16 @@ module cm_feat
   assign above_ninety = ten_value >= nine_peak2;
   assign above_level = scaled_value >= $signed({1'b0, level2});
 
-  assign found_ten = (found_ten_q[stage2_odd] && !stage2_first) || (stage2_rise && above_ten);
-  assign found_ninety = (found_ninety_q[stage2_odd] && !stage2_first) ||
-      (stage2_rise && above_ninety);
-  assign crossing = stage2_rise && above_level && (stage2_first || !crossed_q[stage2_odd]);
-  assign crossed_next = crossing || (crossed_q[stage2_odd] && !stage2_first);
+  assign found_ten = stage2_found_ten_base || (stage2_rise && above_ten);
+  assign found_ninety = stage2_found_ninety_base || (stage2_rise && above_ninety);
+  assign crossing = stage2_rise && above_level && !stage2_crossed_base;
+  assign crossed_next = crossing || stage2_crossed_base;
 
-  assign short_next = (stage2_first ? '0 : short_sum_q[stage2_odd]) +
-      (stage2_short ? value_wide : '0);
-  assign long_next = (stage2_first ? '0 : long_sum_q[stage2_odd]) + value_wide;
-  assign tail1_next = (stage2_first ? '0 : tail1_sum_q[stage2_odd]) +
-      (stage2_tail1 ? value_wide : '0);
-  assign tail2_next = (stage2_first ? '0 : tail2_sum_q[stage2_odd]) +
-      (stage2_tail2 ? value_wide : '0);
-  assign rise_next = (stage2_first ? '0 : rise_q[stage2_odd]) +
-      RISE_W'(stage2_rise && found_ten && !found_ninety);
-  assign saturated_next = (saturated_q[stage2_odd] && !stage2_first) || stage2_saturated;
-  assign underrun_next = (underrun_q[stage2_odd] && !stage2_first) || stage2_repeated;
+  assign short_next = stage2_short_base + SUM_W'(stage2_short_value);
+  assign long_next = stage2_long_base + SUM_W'(stage2_value);
+  assign tail1_next = stage2_tail1_base + SUM_W'(stage2_tail1_value);
+  assign tail2_next = stage2_tail2_base + SUM_W'(stage2_tail2_value);
+  assign rise_next = stage2_rise_base + RISE_W'(stage2_rise && found_ten && !found_ninety);
 
   assign finish = stage2_valid && stage2_last;
   assign finish_odd = stage2_odd;
@@ -515,14 +551,9 @@ module cm_feat
     flags_done[FLAG_NEG_TAIL] = tail1_sum_q[done_odd][SUM_W-1];
     flags_done[FLAG_CFD_EARLY] = early_q[done_odd];
     flags_done[FLAG_UNDERRUN] = underrun_q[done_odd];
-
-    if (early_q[done_odd]) begin
-      time_offset = -(OFFSET_W'(regs_feat_channel_i[done_odd].pre_trigger) <<< 1);
-    end else begin
-      time_offset = (OFFSET_W'(cross_position_q[done_odd]) - OFFSET_W'(1) -
-                     OFFSET_W'(regs_feat_channel_i[done_odd].pre_trigger)) <<< 1;
-    end
   end
+
+  assign time_offset = time_offset_q[done_odd];
 
   // The 48-bit add is split: the low half and its carry here, the high half
   // one cycle later

@@ -23,6 +23,11 @@ module cm_feat_checker
     input logic            [       1:0]      live_i,
     input logic            [       1:0]      gate_match_i,
     input logic            [       1:0]      start_i,
+    input logic            [       1:0]      in_gate_i,
+    input logic                              stage2_valid_i,
+    input logic                              stage2_odd_i,
+    input logic            [       1:0]      mult_start_i,
+    input logic            [       1:0]      mult_busy_i,
     input logic                              finish_i,
     input logic                              finish_odd_i,
     input logic            [STAGES-1:0][1:0] token_i
@@ -30,6 +35,7 @@ module cm_feat_checker
 
   // The readback stream is registered once before the gate logic sees it
   localparam int unsigned FINISH_TO_RECORD = FEAT_LATENCY - 2;
+  localparam int unsigned FINISH_GAP = 20;
 
   logic [STAGES-1:0] token_valid_i;
   logic [STAGES-1:0] token_odd_i;
@@ -39,9 +45,10 @@ module cm_feat_checker
     assign token_odd_i[stage]   = token_i[stage][0];
   end
 
-  logic [                 4:0] since_reset_q;
-  logic [FINISH_TO_RECORD-1:0] finish_q;
-  logic [FINISH_TO_RECORD-1:0] finish_odd_q;
+  logic [                 4:0]      since_reset_q;
+  logic [                 1:0][4:0] since_finish_q;
+  logic [FINISH_TO_RECORD-1:0]      finish_q;
+  logic [FINISH_TO_RECORD-1:0]      finish_odd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,15 +70,17 @@ module cm_feat_checker
   // Contexts
   // ==========================================================================
   for (genvar ch = 0; ch < 2; ch++) begin : g_channel
+    // A push into a full queue is taken only with a pop in the same cycle
     assert_context_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       front_feat_trigger_i.valid && front_feat_trigger_i.odd == ch[0] |->
-        context_count_i[ch] < 8'(CONTEXT_DEPTH));
+        context_count_i[ch] < 8'(CONTEXT_DEPTH) || start_i[ch]);
 
     assert_pileup_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       front_feat_gate_end_i.valid && front_feat_gate_end_i.odd == ch[0] |->
-        pileup_count_i[ch] < 8'(PILEUP_DEPTH));
+        pileup_count_i[ch] < 8'(PILEUP_DEPTH) ||
+        (token_valid_i[0] && token_odd_i[0] == ch[0] && pileup_count_i[ch] != '0));
 
     assert_pileup_known_at_finish :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -94,6 +103,35 @@ module cm_feat_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       token_valid_i[0] && token_odd_i[0] == ch[0] |->
         (token_valid_i[STAGES-2:1] & ~(token_odd_i[STAGES-2:1] ^ {(STAGES - 2) {ch[0]}})) == '0);
+  end
+
+  // ==========================================================================
+  // Gate pipeline and energy multiplier
+  // ==========================================================================
+  for (genvar ch = 0; ch < 2; ch++) begin : g_pipeline
+    // Cycles since the channel's last finish, saturating
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        since_finish_q[ch] <= '1;
+      end else if (finish_i && finish_odd_i == ch[0]) begin
+        since_finish_q[ch] <= '0;
+      end else if (since_finish_q[ch] != '1) begin
+        since_finish_q[ch] <= since_finish_q[ch] + 5'd1;
+      end
+    end
+
+    // Stage 1 reads the running sums that stage 2 of the same channel writes,
+    // so a channel must never be in both stages in one cycle
+    assert_stages_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage2_valid_i && stage2_odd_i == ch[0] |-> !in_gate_i[ch]);
+
+    assert_finishes_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish_i && finish_odd_i == ch[0] |-> since_finish_q[ch] >= 5'(FINISH_GAP - 1));
+
+    assert_mult_idle_at_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mult_start_i[ch] |-> !mult_busy_i[ch]);
   end
 
   // ==========================================================================
@@ -163,6 +201,11 @@ bind cm_feat cm_feat_checker #(
       context_count[0] != '0 && readback_q.index == head[0].gate_start
     }),
     .start_i(start),
+    .in_gate_i(in_gate),
+    .stage2_valid_i(stage2_valid),
+    .stage2_odd_i(stage2_odd),
+    .mult_start_i({g_channel[1].mult_start, g_channel[0].mult_start}),
+    .mult_busy_i(mult_busy_q),
     .finish_i(finish),
     .finish_odd_i(finish_odd),
     .token_i(token_q)
