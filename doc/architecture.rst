@@ -129,9 +129,12 @@ contexts and the eight pile-up results per channel shift toward entry 0 at
 each pop, so the head is always a register. A pulse starts when the readback
 stream presents index == gate_start for its channel.
 
-After a register on the readback stream, stage 1 finds the gate position and
-subtracts the baseline, and stage 2 adds the gate sums and tracks the rise
-and the CFD crossing. The finish stage, three cycles after the readback
+After a register on the readback stream, stage 1 finds the gate position,
+subtracts the baseline and registers each sum's starting value (zero at the
+gate start, else the channel's running sum) with the gated sample and the
+time offset of a crossing. Stage 2 is then one 23-bit add per sum, and it
+tracks the rise and the CFD crossing. A channel's samples are two cycles
+apart, so its sums are written back before its next stage 1 reads them. The finish stage, three cycles after the readback
 presented the last long-gate sample, shifts and saturates the sums, forms the
 48-bit time base in two halves and sends the CFD request. The energy
 multiplier then takes one gain bit per cycle for 16 cycles, followed by a
