@@ -107,9 +107,9 @@ for a test, the test of dv/tests.list that printed it.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 6,106 (12,213 per pair), missed | `make synth` |
-| Cells of cm_tree excluding macros | under 20,000 | 16,683 | `make synth` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | not negative | +1 ps (estimate) | `make synth` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 6,124 (12,249 per pair), missed | `make synth` |
+| Cells of cm_tree excluding macros | under 20,000 | 16,702 | `make synth` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | not negative | +4 ps (estimate) | `make synth` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most 16 T = 512 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 48, 1,024 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
@@ -129,16 +129,17 @@ because one of their four tasks fails and one is bounded.
 Each line gives the issue and its reason. None of them is a known data
 corruption or hang in what is built.
 
-- The area target of 6,000 cells per channel is missed by 106 cells (6,106,
+- The area target of 6,000 cells per channel is missed by 124 cells (6,124,
   `make synth`). Two reduction passes were made on cm_front, cm_wbuf and
-  cm_feat, and 6,106 is the best figure.
+  cm_feat and reached 6,106, and registering the operands of the feature
+  sums for timing then added 18.
 - Waveform capture is not built. The waveform ring's registers, its ring
   writer and the AXI arbitration between the two rings exist, and the sample
   buffer's capture read port works at its own port, but nothing requests a
   capture, so records routed to the waveform sink are counted in
   FAB_DROP_WAVE. A capture of the word still being gathered would return that
   word's old contents, which the capture sink must avoid.
-- Timing is known only from the synthesis estimate before placement (+1 ps).
+- Timing is known only from the synthesis estimate before placement (+4 ps).
   No layout, hold or fast-corner analysis, equivalence check or gate-level
   simulation has been run, and there is no `make pnr` yet.
 - `make formal` fails. The engine wait bound, slot ownership and turn rules
