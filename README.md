@@ -79,9 +79,10 @@ builds), `test` (every line of dv/tests.list, in Verilator and in the second
 simulator, with assertions on) and `elab` (the synthesis tool's check for
 latches, loops, undriven and multiply driven nets). `.ci/run` installs the
 Debian and Python packages these need when they are missing, checks that the
-simulators and lint tools are present, and runs the same command. `make synth` synthesizes the full design
-and prints the cell counts against the area targets, and `make formal` runs
-the four-channel proofs of the engine path. The PDK is read from the ASAP7
+simulators and lint tools are present, and runs the same command, which took
+6.5 minutes on an 8-core machine. `make synth` synthesizes the full design and
+prints the cell counts against the area targets, and `make formal` runs the
+four-channel proofs of the engine path. The PDK is read from the ASAP7
 platform of OpenROAD-flow-scripts (`FLOW_HOME`). Which tool runs each step,
 and their versions, are given in the README of tools/.
 
@@ -95,7 +96,7 @@ and their versions, are given in the README of tools/.
 | dv/scripts | model training, random trees, exact-fraction ratio check, float agreement |
 | dv/checkers, dv/formal | bound assertion checkers, four-channel proofs |
 | dv/tests/cases | models written by the scripts of dv/scripts |
-| doc/ | specification and design review |
+| doc/ | specification, design description and design review |
 | sw/ | register header for software |
 | syn/ | timing constraints |
 | tools/ | tool settings, test runner, synthesis report |
