@@ -277,10 +277,20 @@ baseline. The floor is an arithmetic shift of a signed difference.
 5.3 Trigger states
 ------------------
 
-Each channel has one state per sample, START, ARMED, DEAD or WAIT_REARM, and
-an attempt flag. THR and REARM are the channel's trigger and re-arm
-thresholds, with 1 <= REARM <= THR. The state of the seed is START. For each
-sample n of the run, in state:
+Each channel has one state per sample, START, ARMED, DEAD, WAIT_REARM or
+RECOVER, and an attempt flag. THR and REARM are the channel's trigger and
+re-arm thresholds, with 1 <= REARM <= THR. The state of the seed is START.
+The dead period of a pulse runs from the sample after its trigger sample until
+the channel is ARMED again, so it covers the DEAD, WAIT_REARM and RECOVER
+samples that follow the trigger.
+
+A sample n of the dead period is a dead-time loss when it is a rising edge
+(section 5.5) and is not the pulse's own edge. The own edge is the first
+rising edge at or after the pulse's gate start g, wherever it falls. A loss
+clears the attempt flag and is counted in CH_LOSSES when RUN applies to n.
+Pulses that arrive on the tail of an earlier one are therefore counted, and
+PU_THR must be set below the rise over LAG samples of the smallest pulse to be
+counted. For each sample n of the run, in state:
 
 .. list-table::
    :header-rows: 1
@@ -296,18 +306,26 @@ sample n of the run, in state:
        Otherwise the next sample is ARMED. Not frozen, except the trigger
        sample itself.
    * - DEAD
-     - Frozen. If y[n] < REARM, the attempt flag is set. Else, if
-       y[n] >= THR and the attempt flag is set, the attempt is a dead-time
-       loss, counted in CH_LOSSES when RUN applies to n, and the attempt flag
-       is cleared. Sample n_t + DT - 1 is the last DEAD sample, and the
-       sample after it is ARMED when the attempt flag (after that sample's own
+     - Frozen. If y[n] < REARM, the attempt flag is set, and then a loss at n
+       clears it. Sample n_t + DT - 1 is the last DEAD sample, and the sample
+       after it is ARMED when the attempt flag (after that sample's own
        update) is set, else WAIT_REARM.
    * - WAIT_REARM
-     - Frozen. If y[n] < REARM, the next sample is ARMED.
+     - Frozen. If n is not a loss and y[n] < REARM, the next sample is ARMED.
+       Otherwise, when n is the REARM_TIMEOUT-th consecutive WAIT_REARM
+       sample, the next sample is RECOVER, else WAIT_REARM.
+   * - RECOVER
+     - Not frozen. If n is not a loss and y[n] < REARM, the next sample is
+       ARMED, else RECOVER.
 
 DT is the channel's effective dead time in samples (section 9.3). A pulse lost
 in the dead time therefore neither pulls the baseline nor triggers after the
-dead time ends. Triggers are counted in CH_TRIGGERS.
+dead time ends. REARM_TIMEOUT (CH_DEAD_TIME, 0 disables it) lets a channel
+whose signal cannot fall below REARM recover by itself. A step of the DC
+level, for example, triggers once and holds y above REARM while the baseline
+is frozen. In RECOVER the baseline tracks again, with the trigger still
+disarmed, until the step is absorbed and y falls below REARM. Triggers are
+counted in CH_TRIGGERS.
 
 5.4 Gates
 ---------
@@ -605,13 +623,6 @@ the event ring, sink 1 the waveform ring and sink 2 the histogram. Each sink
 has its own queue, so that one full sink never holds back another, and the
 engine is never stalled.
 
-Waveform capture is not part of this release. The waveform ring registers
-exist and hold their values, and its ring writer and the AXI arbitration
-between the two rings are built, but no capture is ever requested, so no
-waveform entry is written, AWID 1 never appears, and the WAVE interrupt
-causes and WAVE_STOPPED are never set. A record routed to the waveform sink
-is counted in FAB_DROP_WAVE.
-
 .. list-table::
    :header-rows: 1
    :widths: 20 20 60
@@ -623,14 +634,93 @@ is counted in FAB_DROP_WAVE.
      - 8 records
      - is dropped and counted in FAB_DROP_EVENT
    * - waveform ring
-     - none
-     - is counted in FAB_DROP_WAVE (waveform capture is not in this release)
+     - 8 capture requests
+     - is dropped and counted in FAB_DROP_WAVE
    * - histogram
      - 4 hits
      - is dropped and counted in FAB_DROP_HIST
 
-12 Event ring
-=============
+11.1 Waveform capture
+---------------------
+
+A record routed to the waveform sink is a capture request. Its window is the
+N samples g to g + N - 1 of its channel, where g is the pulse's gate start
+(section 5.4) and N is CH_SINKS.CAPTURE_LEN + 1 (1 to 256) at the edge at which
+the record is routed. The samples are the slot samples of section 4 as taken
+(code, saturation mark and repeat mark), not polarity-corrected.
+
+Requests of all channels are served one at a time in the order of their
+records, so the order of the waveform ring never depends on backpressure. A
+request starts when the capture before it has been read, its whole entry fits
+in the staging buffer, and the last sample of its window has been taken. A
+turn is therefore spent only when a capture is served. The staging buffer
+holds two entries of the largest size, so the next capture is read while the
+previous one is written to memory. AXI backpressure stalls only the output of
+the staging buffer, never the engine, the release stage, the event ring or
+the reading of a capture.
+
+The pair buffer keeps the last 1,024 samples of each channel. A request that
+would still be reading when the oldest sample of its window is overwritten is
+dropped at its start and counted in FAB_DROP_WAVE, and no part of it is
+written.
+
+11.2 Waveform entry format
+--------------------------
+
+A waveform entry is a two-word header followed by ceil(N / 4) sample words,
+16 + 8 ceil(N / 4) bytes in all. Sample i of the window (0 to N - 1) is in
+sample word i / 4 (integer division), bits 16 (i mod 4) + 15 to 16 (i mod 4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - channel
+   * -
+     - 5:4
+     - class
+   * -
+     - 23:8
+     - sequence number
+   * -
+     - 47:24
+     - score, signed
+   * -
+     - 56:48
+     - sample count N
+   * - 1
+     - 3:0
+     - CFD fraction q
+   * -
+     - 51:4
+     - time base (48 bits)
+   * -
+     - 60:52
+     - flags (feature 7) bits 8:0
+   * - 2 and on
+     - 13:0
+     - sample code, in each 16-bit lane
+   * -
+     - 14
+     - saturated
+   * -
+     - 15
+     - repeated (underrun)
+   * - any
+     - other bits
+     - 0, and so are the unused lanes of the last sample word
+
+12 Rings
+========
+
+The event ring and the waveform ring follow the same rules. The event ring
+takes the event records below and uses AWID 0. The waveform ring takes the
+entries of section 11.2 and uses AWID 1.
 
 12.1 Record format
 ------------------
@@ -691,10 +781,9 @@ writes the read pointer. The used space is (WPTR - RPTR) mod SIZE and the
 free space is SIZE - 8 - used. An entry can wrap from the ring end to its
 base.
 
-Records are taken from the event queue in order. A record is written only if
-its 40 bytes fit in the free space, computed with every earlier accepted
-entry counted as used. Otherwise it is dropped whole and counted in
-RING_DROPS. RING_WPTR advances past an entry only after every burst of that
+Entries are taken from the sink in order. An entry is written only if all its
+bytes fit in the free space, computed with every earlier accepted entry
+counted as used. Otherwise it is dropped whole and counted in RING_DROPS. RING_WPTR advances past an entry only after every burst of that
 entry has returned OKAY (or EXOKAY), in entry order.
 
 The watermark cause is raised at any edge at which RING_WMARK is not 0 and
@@ -707,7 +796,6 @@ Each entry is written by INCR bursts of at most 16 beats, each starting at the
 entry's start or where the previous burst of the entry ended. A burst ends at
 the entry's end, after 16 beats, at a 4 KB boundary or at the ring end,
 whichever comes first, so no burst crosses a 4 KB boundary or the ring end.
-The event ring uses AWID 0.
 The two rings share the AW and W channels, alternating by burst when both have
 one ready. A ring's turn is spent only when its burst is taken into the AXI
 port's two-entry output buffer, from which every burst is issued in the order
@@ -719,9 +807,10 @@ is low.
 12.4 Errors and restart
 -----------------------
 
-A SLVERR or DECERR response stops the ring. A stopped ring issues no new AW,
-completes every burst already accepted (all its W beats and its response),
-and then discards its queued and new entries. Every entry that is not
+A burst is accepted when the AXI port takes it into its output buffer, which
+can be before its AW handshake. A SLVERR or DECERR response stops the ring. A
+stopped ring issues no new AW, completes every burst already accepted (all
+its W beats and its response), and then discards its queued and new entries. Every entry that is not
 committed (the failing one, later ones in flight, queued and new ones) is
 counted once in RING_DROPS. RING_STATUS shows STOPPED, and DRAINING until the
 last outstanding response has returned. The error cause is raised. A stopped
@@ -731,7 +820,8 @@ accepted burst. The other ring keeps running.
 
 Writing RING_CTRL.ENABLE = 1 to a stopped or disabled ring restarts it with
 RING_WPTR set to RING_RPTR. The write is refused while the ring is DRAINING,
-and it has no effect on a ring that is enabled and running. Writing
+so no response to a burst from before a restart can arrive after it. The
+write has no effect on a ring that is enabled and running. Writing
 RING_CTRL.ENABLE = 0 disables the ring. Its accepted bursts finish (DRAINING
 meanwhile) and commit, and every later entry is dropped and counted. A
 disabled ring drops and counts every entry routed to it. Drop counts and the
@@ -754,7 +844,10 @@ every bin to 0. A sweep also runs after every reset. Hits that arrive during a
 sweep are dropped and counted in HIST_DROPS. The sweep after reset ends by
 edge 4,200, and a sweep started by a write at edge x ends by edge x + 4,200.
 A hit that arrives within 200 edges of a sweep's start or end is either
-counted in its bin or dropped and counted in HIST_DROPS (order free).
+counted in its bin or dropped and counted in HIST_DROPS (order free). A hit
+that arrives before the write that starts a sweep is cleared by that sweep,
+even when its update is still in progress when the sweep starts, so at the
+end of a sweep no bin holds a hit from before its start.
 STATUS.HIST_CLEARING is set while a sweep runs. Bins are read through the
 histogram window.
 
@@ -931,7 +1024,8 @@ The global registers are listed below.
      - FAB_DROP_WAVE
      - counter
      - 0
-     - waveform sink drops
+     - capture requests dropped, because the request queue was full or the
+       window was overwritten before it could be read
    * - 0x050
      - FAB_DROP_HIST
      - counter
@@ -1058,8 +1152,9 @@ Each channel has the registers below at 0x0400 + 0x40 c.
    * - +0x10
      - CH_DEAD_TIME
      - idle
-     - 0
-     - 11:0 programmed dead time in samples
+     - 0x04000000
+     - 11:0 programmed dead time in samples, 27:16 REARM_TIMEOUT in samples
+       (section 5.3, 0 disables)
    * - +0x14
      - CH_DEAD_TIME_EFF
      - RO
@@ -1094,8 +1189,9 @@ Each channel has the registers below at 0x0400 + 0x40 c.
    * - +0x2C
      - CH_SINKS
      - RW
-     - 0x00000249
-     - 11:0 class-to-sink table (section 11)
+     - 0x003F0249
+     - 11:0 class-to-sink table (section 11), 23:16 CAPTURE_LEN, samples per
+       capture minus one (section 11.1)
    * - +0x30
      - CH_TRIGGERS
      - counter
@@ -1170,7 +1266,7 @@ at most two cycles.
      - the waveform ring drops an entry
    * - 10
      - FAB_DROP
-     - a sink queue drops a copy
+     - a sink queue drops a copy, or a capture request is dropped
    * - 11
      - HIST_DROP
      - the histogram drops a hit
@@ -1183,9 +1279,10 @@ at most two cycles.
 
 STATUS.IDLE is set when RUN is clear and nothing is in flight. That means no
 pulse between its trigger and its record in any front end, holding slot or the
-engine, no entry in a release queue, no record in a sink queue, no entry
-queued or outstanding on an enabled ring that is not stopped, no ring
-DRAINING, and no histogram sweep running. Every write that changes timing or
+engine, no entry in a release queue, no record or capture request in a sink
+queue, no capture being read or staged, no entry queued or outstanding on an
+enabled ring that is not stopped, no ring DRAINING (so no burst waits for
+its AW, W or B handshake), and no histogram sweep running. Every write that changes timing or
 classification (the model window, MODEL, BASE_SCORE, LATENCY, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
 CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY, CH_ENERGY_OFFSET and
 CH_SCORE_THRESHOLD) is accepted only while IDLE is set. Ring read pointers,
@@ -1213,12 +1310,18 @@ listed below.
    * - Two hits on one bin on close edges
      - Both count (forwarding).
    * - A hit and a clear sweep
-     - The hit is dropped and counted in HIST_DROPS.
+     - The hit is dropped and counted in HIST_DROPS. A hit whose update is
+       in progress when the sweep starts is cleared by the sweep.
    * - An APB read of a bin and a clear sweep
      - The read returns 0.
    * - The two rings on the AXI port
      - Alternate by burst. The order between rings is free, the order
        within a ring is entry order.
+   * - Capture requests of several channels
+     - Served in record order, one at a time.
+   * - A CH_SINKS write and a record of that channel at one edge
+     - The record is routed, and its capture length taken, with the old or
+       the new value (order free).
    * - A read-pointer write and a space check
      - The check uses the old or the new pointer (order free). Sequence
        numbers show every drop.
