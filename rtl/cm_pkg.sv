@@ -25,6 +25,7 @@ package cm_pkg;
   localparam int unsigned GATE_W = 8;
   localparam int unsigned SUM_W = 23;
   localparam int unsigned DEAD_TIME_W = 12;
+  localparam int unsigned REARM_TIMEOUT_W = 12;
 
   localparam int unsigned FEATURE_W = 21;
   localparam int unsigned NUM_FEATURES = 8;
@@ -66,6 +67,13 @@ package cm_pkg;
 
   localparam int unsigned EVENT_WORDS = 5;
   localparam int unsigned EVENT_BYTES = EVENT_WORDS * AXI_DATA_W / 8;
+
+  // Waveform entries: a two-word header and four samples a word. The
+  // capture length field holds the sample count minus one.
+  localparam int unsigned CAPTURE_LEN_W = 8;
+  localparam int unsigned CAPTURE_MAX = 256;
+  localparam int unsigned WAVE_HEADER_WORDS = 2;
+  localparam int unsigned WAVE_SAMPLE_WORDS_MAX = CAPTURE_MAX / 4;
 
   localparam int unsigned COUNTER_W = 32;
 
@@ -158,6 +166,7 @@ package cm_pkg;
     logic [SAMPLE_W-1:0]       rearm_threshold;
     logic [SAMPLE_W-1:0]       pileup_threshold;
     logic [DEAD_TIME_W-1:0]    dead_time;
+    logic [REARM_TIMEOUT_W-1:0] rearm_timeout;
     logic [4:0]                pre_trigger;
     logic [GATE_W-1:0]         short_len;
     logic [GATE_W-1:0]         long_len;
@@ -171,6 +180,7 @@ package cm_pkg;
     logic signed [15:0]        energy_offset;
     logic signed [SCORE_W-1:0] score_threshold;
     logic [SINK_TABLE_W-1:0]   sink_table;
+    logic [CAPTURE_LEN_W-1:0]  capture_len;
   } channel_cfg_t;
 
   typedef channel_cfg_t [NUM_CHANNELS-1:0] channel_cfg_vec_t;

@@ -63,6 +63,7 @@ module cm_regs_channel
       rearm_threshold: SAMPLE_W'(50),
       pileup_threshold: SAMPLE_W'(100),
       dead_time: DEAD_TIME_W'(0),
+      rearm_timeout: REARM_TIMEOUT_W'(1024),
       pre_trigger: 5'd8,
       short_len: GATE_W'(16),
       long_len: GATE_W'(64),
@@ -75,7 +76,8 @@ module cm_regs_channel
       energy_shift: 5'd8,
       energy_offset: 16'sd0,
       score_threshold: SCORE_W'(0),
-      sink_table: SINK_TABLE_W'(12'h249)
+      sink_table: SINK_TABLE_W'(12'h249),
+      capture_len: CAPTURE_LEN_W'(63)
   };
 
   // ==========================================================================
@@ -103,7 +105,10 @@ module cm_regs_channel
           cfg_q.rearm_threshold <= wdata_i[29:16];
         end
         CH_PILEUP:          cfg_q.pileup_threshold <= wdata_i[13:0];
-        CH_DEAD_TIME:       cfg_q.dead_time <= wdata_i[11:0];
+        CH_DEAD_TIME: begin
+          cfg_q.dead_time     <= wdata_i[11:0];
+          cfg_q.rearm_timeout <= wdata_i[27:16];
+        end
         CH_GATE0: begin
           cfg_q.pre_trigger <= wdata_i[4:0];
           cfg_q.short_len   <= wdata_i[15:8];
@@ -122,8 +127,11 @@ module cm_regs_channel
         end
         CH_ENERGY_OFFSET:   cfg_q.energy_offset <= wdata_i[15:0];
         CH_SCORE_THRESHOLD: cfg_q.score_threshold <= wdata_i[23:0];
-        CH_SINKS:           cfg_q.sink_table <= wdata_i[11:0];
-        default:            ;
+        CH_SINKS: begin
+          cfg_q.sink_table  <= wdata_i[11:0];
+          cfg_q.capture_len <= wdata_i[23:16];
+        end
+        default: ;
       endcase
     end
   end
@@ -210,7 +218,10 @@ module cm_regs_channel
         rdata_o[29:16] = cfg_q.rearm_threshold;
       end
       CH_PILEUP:          rdata_o[13:0] = cfg_q.pileup_threshold;
-      CH_DEAD_TIME:       rdata_o[11:0] = cfg_q.dead_time;
+      CH_DEAD_TIME: begin
+        rdata_o[11:0]  = cfg_q.dead_time;
+        rdata_o[27:16] = cfg_q.rearm_timeout;
+      end
       CH_DEAD_TIME_EFF:   rdata_o[11:0] = dead_time_eff_i;
       CH_GATE0: begin
         rdata_o[4:0]   = cfg_q.pre_trigger;
@@ -230,7 +241,10 @@ module cm_regs_channel
       end
       CH_ENERGY_OFFSET:   rdata_o[15:0] = cfg_q.energy_offset;
       CH_SCORE_THRESHOLD: rdata_o[23:0] = cfg_q.score_threshold;
-      CH_SINKS:           rdata_o[11:0] = cfg_q.sink_table;
+      CH_SINKS: begin
+        rdata_o[11:0]  = cfg_q.sink_table;
+        rdata_o[23:16] = cfg_q.capture_len;
+      end
       CH_TRIGGERS:        rdata_o = triggers;
       CH_LOSSES:          rdata_o = losses;
       CH_OVERRUNS:        rdata_o = overruns;

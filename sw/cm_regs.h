@@ -191,6 +191,8 @@
 
 #define CM_CH_DEAD_TIME_SHIFT            0
 #define CM_CH_DEAD_TIME_MASK             0x00000FFFu
+#define CM_CH_REARM_TIMEOUT_SHIFT        16
+#define CM_CH_REARM_TIMEOUT_MASK         0x0FFF0000u
 #define CM_CH_DEAD_TIME_EFF_SHIFT        0
 #define CM_CH_DEAD_TIME_EFF_MASK         0x00000FFFu
 
@@ -225,6 +227,8 @@
 /* Sink table bit for a class and a sink */
 #define CM_CH_SINKS_MASK                 0x00000FFFu
 #define CM_CH_SINKS_BIT(class_code, sink) (1u << (3u * (class_code) + (sink)))
+#define CM_CH_CAPTURE_LEN_SHIFT          16
+#define CM_CH_CAPTURE_LEN_MASK           0x00FF0000u
 
 #define CM_CLASS_GAMMA             0u
 #define CM_CLASS_NEUTRON           1u
@@ -242,8 +246,9 @@
 #define CM_CH_PILEUP_RESET         0x00000064u
 #define CM_CH_GATE0_RESET          0x08401008u
 #define CM_CH_GATE1_RESET          0x80001810u
+#define CM_CH_DEAD_TIME_RESET      0x04000000u
 #define CM_CH_ENERGY_RESET         0x00080100u
-#define CM_CH_SINKS_RESET          0x00000249u
+#define CM_CH_SINKS_RESET          0x003F0249u
 
 /* ============================================================================
  * Histogram window

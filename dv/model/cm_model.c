@@ -620,7 +620,8 @@ void cm_model_reset(void) {
     model.chan_reg[ch][CH_GATE0 / 4]   = 0x08401008;
     model.chan_reg[ch][CH_GATE1 / 4]   = 0x80001810;
     model.chan_reg[ch][CH_ENERGY / 4]  = 0x00080100;
-    model.chan_sinks[ch]               = 0x249;
+    model.chan_reg[ch][CH_DEAD_TIME / 4] = 0x04000000;
+    model.chan_sinks[ch]               = 0x003F0249;
     decode_channel(ch);
   }
   update_dead_times();
@@ -842,7 +843,7 @@ static int channel_value_ok(int offset, uint32_t value) {
 
 static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t edge, int idle) {
   static const uint32_t masks[11] = {
-    0x00000FF3, 0x3FFF3FFF, 0x3FFF3FFF, 0x00003FFF, 0x00000FFF, 0,
+    0x00000FF3, 0x3FFF3FFF, 0x3FFF3FFF, 0x00003FFF, 0x0FFF0FFF, 0,
     0x1FFFFF1F, 0xFF07FFFF, 0x001FFFFF, 0x0000FFFF, 0x00FFFFFF
   };
   uint32_t value;
@@ -853,7 +854,7 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
 
     case CH_SINKS:
       route(edge);
-      model.chan_sinks[ch] = merge(model.chan_sinks[ch], data, strb) & 0xFFF;
+      model.chan_sinks[ch] = merge(model.chan_sinks[ch], data, strb) & 0x00FF0FFF;
       return 0;
 
     case CH_TRIGGERS:

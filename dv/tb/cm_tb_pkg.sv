@@ -139,7 +139,7 @@ package cm_tb_pkg;
   localparam int RING_ST_STOPPED      = 1;
   localparam int RING_ST_DRAINING     = 2;
 
-  localparam int CH_SINKS_RESET       = 'h249;
+  localparam int CH_SINKS_RESET       = 'h003F0249;
 
   function automatic int ch_reg(int ch, int offset);
     return CH_BASE + CH_STRIDE * ch + offset;

@@ -649,8 +649,8 @@ module cm_tb_test
   // ==========================================================================
   task automatic reset_values();
     int unsigned ring_regs[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
-    int unsigned channel_regs[16] = '{'h00000240, 'h3FFF0000, 'h00320064, 'h00000064, 0, 64,
-                                      'h08401008, 'h80001810, 'h00080100, 0, 0, 'h00000249,
+    int unsigned channel_regs[16] = '{'h00000240, 'h3FFF0000, 'h00320064, 'h00000064, 'h04000000, 64,
+                                      'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
     cm_tb.u_apb.read_expect(REG_VERSION, 'h00010000, "VERSION");
