@@ -70,7 +70,7 @@ include tools/tools.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: ci lint lint-sim lint-syn test elab synth formal clean
+.PHONY: ci lint lint-sim lint-syn test elab synth formal pnr pnr-report eqcheck gate clean
 
 ci: lint test elab
 
@@ -119,6 +119,43 @@ clean:
 	rm -rf $(BUILD)
 
 # ============================================================================
+# Layout and equivalence, outside CI
+# ============================================================================
+# Each block is synthesized and laid out alone from one config and SDC, at
+# most PNR_JOBS at a time. cm_pair is the front end, buffer and features of
+# one channel pair.
+PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair
+PNR_CONFIG   ?= syn/pnr/config.mk
+PNR_FILES    ?= rtl/cm_pair.sv
+PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_LIBS     ?= $(STDCELL_LIBS) $(MACRO_LIBS)
+PNR_CORES    ?= 2
+PNR_JOBS     ?= 2
+EQ_BUDGET    ?= 1200
+PNR_DIR       = $(BUILD)/pnr
+
+pnr: check-units
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix layout-,$(PNR_BLOCKS)) || status=1; \
+	$(call layout_report_command,$(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))) || status=1; exit $$status
+
+pnr-report:
+	$(call layout_report_command,$(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)))
+
+layout-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*/synth
+	$(call synth_block_command,$*,$(SDC),$(PNR_LIBS),$(PNR_DONT_USE),$(PNR_DIR)/$*/synth,$(SYN_LIST),$(PNR_FILES))
+	$(call layout_command,$*,$(PNR_CONFIG),$(PNR_DIR)/$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_CORES))
+
+# Each routed netlist of make pnr against its RTL
+eqcheck:
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  rm -rf $(PNR_DIR)/$$block/eq; mkdir -p $(PNR_DIR)/$$block/eq; \
+	  if ( $(call eqcheck_command,$$block,$(PNR_LIBS),$(PNR_DIR)/$$block,$(SYN_LIST),$(PNR_FILES),$(EQ_BUDGET)) ); \
+	  then echo "PASS  eqcheck $$block"; else echo "FAIL  eqcheck $$block"; status=1; fi; \
+	done; exit $$status
+
+# ============================================================================
 # Unit sources and macro stubs
 # ============================================================================
 UNIT_FILES = $(shell sed -e 's|//.*||' -e 's/#.*//' $(UNIT_LIST))
@@ -133,3 +170,25 @@ $(MACRO_STUBS): syn/macro_stubs.py
 	@test -n "$(MACRO_LEFS)" || { echo "no macro LEF files in $(PLATFORM_DIR)/lef (is FLOW_HOME set?)"; exit 1; }
 	mkdir -p $(dir $@)
 	@$(PYTHON) syn/macro_stubs.py $@ $(MACRO_LEFS)
+
+# ============================================================================
+# Gate level, outside CI
+# ============================================================================
+# The netlist of make synth in the second simulator with the macro models of
+# dv/gate and the PDK cell models
+GATE_LIST    ?= dv/gate/gate.list
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_CELLS   ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_TT_*.v)
+GATE_MODELS  ?= $(GATE_CELLS) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+gate: synth
+	@test -n "$(GATE_CELLS)" || { echo "gate: no cell models in $(PLATFORM_DIR)/verilog/stdcell"; exit 1; }
+	mkdir -p $(BUILD)/gate
+	$(PYTHON) $(TEST_RUNNER) --list $(GATE_LIST) --build $(BUILD)/gate \
+	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --only="$(TESTS)" \
+	  --verilator="$(VERILATOR) $(VERILATOR_TEST_FLAGS)" \
+	  --verilator-run="$(VERILATOR_RUN_FLAGS)" \
+	  --cc="$(CC)" --cflags="$(DPI_CFLAGS)" \
+	  --sim2="$(SIM2) $(SIM2_FLAGS) $(SIM2_GATE_FLAGS) $(GATE_NETLIST) $(GATE_MODELS)" \
+	  --sim2-random="$(SIM2_RANDOM_FLAGS)" --build-timeout $(BUILD_TIMEOUT) \
+	  --fail-patterns="$(TEST_FAIL_PATTERNS)|$(SIM2_FAIL_PATTERNS)"
