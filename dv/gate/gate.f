@@ -1,0 +1,24 @@
+// ============================================================================
+// gate.f : top-level testbench around the cm_top netlist
+// ============================================================================
+
+// The netlist and the PDK cell models are added on the command line
+rtl/cm_pkg.sv
+dv/gate/cm_gate_ram_1rw.sv
+dv/gate/cm_gate_ram_1r1w.sv
+dv/gate/fakeram_256x64.sv
+dv/gate/fakeram7_64x25.sv
+dv/gate/fakeram7_256x32.sv
+dv/gate/fakeram7_2048x39.sv
+dv/gate/fakeregfile_32x46.sv
+dv/tb/cm_tb_pkg.sv
+dv/tb/cm_tb_adc.sv
+dv/tb/cm_tb_apb.sv
+dv/tb/cm_tb_axi_mem.sv
+dv/tb/cm_tb_strobes.sv
+dv/tb/cm_tb_ring.sv
+dv/tb/cm_tb_test.sv
+dv/tb/cm_tb.sv
+dv/model/cm_model.c
+dv/model/cm_model_front.c
+dv/gen/cm_pulsegen.c
