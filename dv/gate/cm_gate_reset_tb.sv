@@ -100,7 +100,7 @@ module cm_gate_reset_tb;
   // ==========================================================================
   // Output checks
   // ==========================================================================
-  function automatic logic [6*NUM_CHANNELS+5:0] controls();
+  function automatic logic [4*NUM_CHANNELS+5:0] controls();
     return {
       decision_neutron,
       decision_gamma,
