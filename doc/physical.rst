@@ -1,0 +1,166 @@
+.. ============================================================================
+.. physical.rst : layout, equivalence and gate-level sign-off
+.. ============================================================================
+
+================================
+Comrie-PSD Physical Design
+================================
+
+1 Design
+========
+
+The full design is well past 40,000 cells, so it is laid out unit by unit.
+Each block is synthesized alone, placed and routed by the stock flow of
+OpenROAD-flow-scripts on the ASAP7 platform, and signed off at the WC and BC
+corners. Every block takes the same flow settings (syn/pnr/config.mk) and the
+same constraints (syn/cm_top.sdc). The blocks are listed in the following
+table.
+
+==========  =================================================  ==============
+Block       Contents                                           Macros
+==========  =================================================  ==============
+cm_tree     tree engine, six level RAMs, leaves, records       15
+cm_time     timestamp and eight CFD lanes                      none
+cm_rel      release queues                                     none
+cm_regs     registers, counters and latency calculator         none
+cm_adc      sample capture                                     none
+cm_hist     histogram                                          2
+cm_dma      AXI4 ring writer                                   none
+cm_arb      holding slots and arbiter                          none
+cm_pair     cm_front, cm_wbuf and cm_feat of pair 0            2
+==========  =================================================  ==============
+
+cm_pair (rtl/cm_pair.sv) connects the three pair units exactly as cm_top
+does. cm_top itself does not instantiate it. The eight pairs differ only in
+the PAIR parameter, so pair 0 stands for all of them.
+
+2 Constraints
+=============
+
+The clock clk_i has a period of 1,875 ps (533.33 MHz). Every data input and
+every output has a delay of 375 ps to clk_i, so a path from a port of a block
+to its first register, or from its last register to a port, has 1,500 ps.
+The timing exceptions are listed in the following table.
+
+==========  ==============  ===================================================
+Port        Exception       Reason
+==========  ==============  ===================================================
+sync_i      false path      asynchronous, enters through a two-flop synchronizer
+rst_ni      false path      in cm_top only, where it enters the reset
+                            synchronizer
+==========  ==============  ===================================================
+
+In a unit, rst_ni is the output of the reset synchronizer of cm_top, so the
+layout times its release with the same input delay as a data port. Synthesis
+leaves rst_ni untimed because the reset net is unbuffered before placement.
+
+3 Flow settings
+===============
+
+The settings that differ from the platform's defaults are listed in the
+following table.
+
+======================  =============================  ========================
+Variable                Value                          Reason
+======================  =============================  ========================
+CORNER, CORNERS         WC, and WC BC                  sign-off at both corners
+WC_LIB_FILES,           cells of the corner and the    the macros have one
+BC_LIB_FILES            macro Liberty files            Liberty view
+ADDITIONAL_LEFS,        the five macros in use
+ADDITIONAL_LIBS
+GDS_ALLOW_EMPTY         fake.*                         the macros have no GDS
+CORE_UTILIZATION        40 (12 for cm_adc)             cm_adc is sized for its
+                                                       4,411 port bits
+CORE_ASPECT_RATIO       2 for cm_hist                  the 166 um bin RAMs
+PLACE_DENSITY           0.60
+MACRO_PLACE_HALO        2 2
+PLACE_PINS_ARGS         every track                    cm_regs has 4,850 port
+                                                       bits
+SETUP_SLACK_MARGIN      10 ps
+HOLD_SLACK_MARGIN       20 ps                          margin at the BC corner
+TNS_END_PERCENT         100                            repair every path
+POST_FINAL_REPORT_TCL   syn/pnr/corner_report.tcl      slack per corner and
+                                                       unrouted nets
+======================  =============================  ========================
+
+The netlist of each block enters the flow by SYNTH_NETLIST_FILES, built with
+the cells that the platform bars from the flow also barred in synthesis.
+
+4 Results
+=========
+
+A block passes with every net routed, no DRC violation left by the router and
+no negative setup or hold slack at either corner. The results of make pnr are
+listed in the following table, as printed by make pnr-report. Cells are the
+standard cells after routing without fill cells, area is the standard-cell
+and macro area and slack is in picoseconds.
+
+==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
+Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
+==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
+cm_tree     26,749      15    13,055    41.3     336.7      50.3     965.0      18.0         0    0  pass
+cm_time      7,931       0     1,069    44.0     367.7      54.7     951.9      25.1         0    0  pass
+cm_rel       9,804       0     1,339    42.4     290.9      75.2     930.5      34.2         0    0  pass
+cm_regs     40,297       0     5,552    45.9     377.3      81.1    1032.8      37.6         0    0  pass
+cm_adc       4,612       0       559    15.0     868.3      87.4    1202.1      40.0         0    0  pass
+cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
+cm_dma      22,615       0     3,196    43.0     112.3      74.1     825.7      33.5         0    0  pass
+cm_arb      21,431       0     2,822    45.2     601.9      75.7    1183.4      34.2         0    0  pass
+cm_pair     16,731       2     3,770    42.4     181.9      47.8     861.6      19.8         0    0  pass
+==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
+
+make pnr ran the nine blocks two at a time in 30 minutes on a shared 8-core
+machine, each layout with two threads.
+
+5 Equivalence and gate level
+============================
+
+make eqcheck proves the routed netlist of each block equal to its RTL, with
+the RAM macros compared at their pins. The results are listed in the
+following table.
+
+==========  ==================  ===========
+Block       Macros              Result
+==========  ==================  ===========
+cm_tree     15                  equivalent
+cm_time     none                equivalent
+cm_rel      none                equivalent
+cm_regs     none                equivalent
+cm_adc      none                equivalent
+cm_hist     2                   equivalent
+cm_dma      none                equivalent
+cm_arb      none                equivalent
+cm_pair     2                   equivalent
+==========  ==================  ===========
+
+The check runs in mode replace with registers free, so a register may be
+merged, copied or moved by synthesis and the router.
+
+make gate synthesizes cm_top (make synth) and runs two tests on its netlist
+in the second simulator, with the ASAP7 cell models and the macro models of
+dv/gate. Every register and memory word starts unknown. The results are
+listed in the following table.
+
+==========================  ==================================================  ======
+Test                        Checks                                              Result
+==========================  ==================================================  ======
+gate_one_pair_one_tree      one pair end to end through the one-tree model,     pass
+                            every strobe, record and register read against the
+                            model
+gate_reset_x                in reset, every control output known and low; for   pass
+                            512 cycles after reset and through one register
+                            read, every control output known
+==========================  ==================================================  ======
+
+The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
+axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
+word on a write and X after a cycle without an access, as the RTL memory
+models do, so the netlist is held to the same rule.
+
+6 Limits
+========
+
+The paths between blocks are not timed across the block boundary. They are
+budgeted by the port delays of section 2, which give each side 1,500 ps of
+the cycle. The reset of a unit is timed from its port, not through the reset
+tree of the whole design. The blocks are not assembled into one layout.
