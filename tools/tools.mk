@@ -61,7 +61,7 @@ EQCHECK ?= eqcheck
 eq_empty :=
 eq_space := $(eq_empty) $(eq_empty)
 eq_comma := ,
-eqcheck_command = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(2)) \
+equivalence_command = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(2)) \
   -o $(3)/eq/ref.v -f $(4) $(5) > $(3)/eq/ref.log 2>&1 \
   || { tail -20 $(3)/eq/ref.log; exit 1; } ; \
   cp $(3)/results/asap7/$(1)/base/6_final.v $(3)/eq/routed.v ; \
