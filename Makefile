@@ -151,8 +151,8 @@ layout-%:
 eqcheck:
 	@status=0; for block in $(PNR_BLOCKS); do \
 	  rm -rf $(PNR_DIR)/$$block/eq; mkdir -p $(PNR_DIR)/$$block/eq; \
-	  if ( $(call eqcheck_command,$$block,$(PNR_LIBS),$(PNR_DIR)/$$block,$(SYN_LIST),$(PNR_FILES),$(EQ_BUDGET)) ); \
-	  then echo "PASS  eqcheck $$block"; else echo "FAIL  eqcheck $$block"; status=1; fi; \
+	  if ( $(call equivalence_command,$$block,$(PNR_LIBS),$(PNR_DIR)/$$block,$(SYN_LIST),$(PNR_FILES),$(EQ_BUDGET)) ); \
+	  then echo "PASS  equivalence $$block"; else echo "FAIL  equivalence $$block"; status=1; fi; \
 	done; exit $$status
 
 # ============================================================================
