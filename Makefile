@@ -70,7 +70,7 @@ include tools/tools.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: ci lint lint-sim lint-syn test elab synth formal pnr pnr-report eqcheck gate clean
+.PHONY: ci lint lint-sim lint-syn test elab synth formal pnr pnr-report equiv gate clean
 
 ci: lint test elab
 
@@ -148,7 +148,7 @@ layout-%:
 	$(call layout_command,$*,$(PNR_CONFIG),$(PNR_DIR)/$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_CORES))
 
 # Each routed netlist of make pnr against its RTL
-eqcheck:
+equiv:
 	@status=0; for block in $(PNR_BLOCKS); do \
 	  rm -rf $(PNR_DIR)/$$block/eq; mkdir -p $(PNR_DIR)/$$block/eq; \
 	  if ( $(call equivalence_command,$$block,$(PNR_LIBS),$(PNR_DIR)/$$block,$(SYN_LIST),$(PNR_FILES),$(EQ_BUDGET)) ); \

@@ -115,7 +115,7 @@ machine, each layout with two threads.
 5 Equivalence and gate level
 ============================
 
-make eqcheck proves the routed netlist of each block equal to its RTL, with
+make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
 following table.
 
