@@ -309,6 +309,7 @@ static void decode_channel(int ch) {
 
   cfg->pileup_threshold = reg[CH_PILEUP / 4] & 0x3FFF;
   cfg->dead_time        = reg[CH_DEAD_TIME / 4] & 0xFFF;
+  cfg->rearm_timeout    = (reg[CH_DEAD_TIME / 4] >> 16) & 0xFFF;
 
   value = reg[CH_GATE0 / 4];
   cfg->pre             = value & 0x1F;
@@ -1112,6 +1113,10 @@ int cm_model_next_event(uint32_t *words) {
   memcpy(words, record->words, sizeof(record->words));
   queue_pop(&model.events);
   return 1;
+}
+
+int64_t cm_model_last_decide(void) {
+  return model.last_decide;
 }
 
 uint32_t cm_model_hist_bin(int bin) {

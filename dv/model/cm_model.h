@@ -71,6 +71,9 @@ int cm_model_next_record(uint32_t *words, int64_t *edge_hold, int64_t *edge_issu
 // and are not modelled, so the ring holds a subsequence of these records.
 int cm_model_next_event(uint32_t *words);
 
+// Decision edge t_d of the last pulse the engine has issued so far.
+int64_t cm_model_last_decide(void);
+
 // Expected value of a histogram bin over every record routed to it so far
 // (assuming no histogram drop).
 uint32_t cm_model_hist_bin(int bin);

@@ -234,6 +234,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   int32_t s = cfg->polarity ? 16383 - code : code;
   int32_t y, lagged, deriv;
   int frozen = 0;
+  int loss;
   int next   = chan->state;
 
   // Seed
@@ -244,6 +245,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
     chan->unfrozen   = 0;
     chan->state      = CMM_START;
     chan->attempt    = 0;
+    chan->own_pending = 0;
     next             = CMM_START;
   }
 
@@ -261,6 +263,21 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   sample->rising = deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold;
   chan->deriv_prev = deriv;
 
+  // Dead-period losses: every rising edge but the pulse's own
+  loss = 0;
+  if (sample->rising &&
+      (chan->state == CMM_DEAD || chan->state == CMM_WAIT_REARM || chan->state == CMM_RECOVER)) {
+    if (chan->own_pending) {
+      chan->own_pending = 0;
+    } else {
+      loss = 1;
+      chan->attempt = 0;
+      if (run_applies(slot)) {
+        chan->losses++;
+      }
+    }
+  }
+
   // Trigger state
   switch (chan->state) {
     case CMM_START:
@@ -271,8 +288,10 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
 
     case CMM_ARMED:
       if (run_applies(slot) && y >= cfg->threshold) {
+        int64_t m;
         frozen             = 1;
         chan->attempt      = 0;
+        chan->wait_count   = 0;
         chan->dead_last    = n + cfg->dead_time_eff - 1;
         next               = chan->dead_last > n ? CMM_DEAD : CMM_WAIT_REARM;
         chan->open         = 1;
@@ -283,28 +302,41 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
         chan->open_baseline = (int)(chan->baseline >> 8);
         chan->open_seq     = chan->seq++;
         chan->triggers++;
+
+        // The own edge may already lie between gate start and trigger
+        chan->own_pending = 1;
+        for (m = n - cfg->pre; m <= n; m++) {
+          if (chan->history[m & (CMM_HISTORY - 1)].rising) {
+            chan->own_pending = 0;
+            break;
+          }
+        }
       }
       break;
 
     case CMM_DEAD:
       frozen = 1;
-      if (y < cfg->rearm) {
+      if (y < cfg->rearm && !loss) {
         chan->attempt = 1;
-      } else if (y >= cfg->threshold && chan->attempt) {
-        // Losses are counted only for samples that RUN applies to.
-        if (run_applies(slot)) {
-          chan->losses++;
-        }
-        chan->attempt = 0;
       }
       if (n == chan->dead_last) {
         next = chan->attempt ? CMM_ARMED : CMM_WAIT_REARM;
+        chan->wait_count = 0;
+      }
+      break;
+
+    case CMM_WAIT_REARM:
+      frozen = 1;
+      chan->wait_count++;
+      if (!loss && y < cfg->rearm) {
+        next = CMM_ARMED;
+      } else if (cfg->rearm_timeout != 0 && chan->wait_count == cfg->rearm_timeout) {
+        next = CMM_RECOVER;
       }
       break;
 
     default:
-      frozen = 1;
-      if (y < cfg->rearm) {
+      if (!loss && y < cfg->rearm) {
         next = CMM_ARMED;
       }
       break;

@@ -34,7 +34,7 @@
 #define CMM_NEVER         INT64_MAX
 
 // Trigger states
-enum { CMM_START, CMM_ARMED, CMM_DEAD, CMM_WAIT_REARM };
+enum { CMM_START, CMM_ARMED, CMM_DEAD, CMM_WAIT_REARM, CMM_RECOVER };
 
 // Classes
 enum { CMM_GAMMA = 0, CMM_NEUTRON = 1, CMM_PILEUP = 2, CMM_SATURATED = 3 };
@@ -53,6 +53,7 @@ typedef struct {
   int rearm;
   int pileup_threshold;
   int dead_time;
+  int rearm_timeout;
   int pre;
   int short_len;
   int long_len;
@@ -110,6 +111,8 @@ typedef struct {
   int64_t baseline;
   int     unfrozen;
   int64_t dead_last;
+  int     wait_count;
+  int     own_pending;
   int32_t seed_s;
   int32_t deriv_prev;
   uint16_t seq;

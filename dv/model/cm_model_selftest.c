@@ -38,12 +38,41 @@ static void check(int ok, const char *name, long long got, long long expected) {
 #define BASE_CODE  1000
 static const int pulse_shape[] = {0, 200, 400, 300, 250, 200, 150, 100, 80, 60, 40, 20, 10};
 
+#define SHAPE_LEN  ((int64_t)(sizeof(pulse_shape) / sizeof(pulse_shape[0])))
+
+// Extra pulses and a DC step of the trigger-state cases
+#define EXTRA_MAX  4
+static int64_t extra_at[EXTRA_MAX];
+static int     extra_count;
+static int64_t step_at = -1;
+static int     step_height;
+
+static int shape_at(int64_t offset) {
+  return offset >= 0 && offset < SHAPE_LEN ? pulse_shape[offset] : 0;
+}
+
 static int pulse_code(int64_t m) {
-  int64_t offset = m - PULSE_AT;
-  if (offset >= 0 && offset < (int64_t)(sizeof(pulse_shape) / sizeof(pulse_shape[0]))) {
-    return BASE_CODE + pulse_shape[offset];
+  int code = BASE_CODE + shape_at(m - PULSE_AT);
+  int index;
+
+  if (step_at >= 0) {
+    code = BASE_CODE + (m >= step_at ? step_height : 0);
   }
-  return BASE_CODE;
+  for (index = 0; index < extra_count; index++) {
+    code += shape_at(m - extra_at[index]);
+  }
+  return code;
+}
+
+static void waveform(int64_t step, int height, int count, const int64_t *pulses) {
+  int index;
+
+  step_at     = step;
+  step_height = height;
+  extra_count = count;
+  for (index = 0; index < count; index++) {
+    extra_at[index] = pulses[index];
+  }
 }
 
 // Channel ch gets sample m at edge 2m + 1 + delay[ch], for every edge up to last.
@@ -300,6 +329,107 @@ static void case_sync(void) {
            1);
 }
 
+
+// ============================================================================
+// Trigger states and dead-period losses
+// ============================================================================
+// Channel 0 with T = 1 and L = 1024, so DT = 64. Sample m arrives at edge
+// 2m + 1, so a trigger at sample m has stamp 2m + 1.
+static void start_channel(uint32_t trigger, uint32_t pileup, uint32_t dead_time) {
+  cm_model_reset();
+  cm_model_apb_write(0x400, 0x241, 0xF, 0, 1);
+  cm_model_apb_write(0x408, trigger, 0xF, 0, 1);
+  cm_model_apb_write(0x40C, pileup, 0xF, 0, 1);
+  cm_model_apb_write(0x410, dead_time, 0xF, 0, 1);
+  load_root_tree(0x00400064);
+  cm_model_apb_write(0x008, 1, 0xF, 0, 1);
+}
+
+static void drain_records(int64_t *stamps, int max, int *count) {
+  uint32_t words[10];
+  int64_t  hold, issue;
+
+  *count = 0;
+  while (cm_model_next_record(words, &hold, &issue)) {
+    if (*count < max) {
+      stamps[*count] = (int64_t)((word64(words, 0) >> 48) & 0x1FFF);
+    }
+    (*count)++;
+  }
+}
+
+static void case_trigger_states(void) {
+  static const int delay[16] = {0};
+  static const int64_t tail_pulse[]   = {104};
+  static const int64_t late_edge[]    = {130};
+  static const int64_t step_pulses[]  = {300, 500};
+  static const int64_t wait_pulses[]  = {200, 286, 700};
+  static const int64_t rearm_pulse[]  = {287};
+  int64_t stamps[4];
+  int     count;
+
+  // Second pulse at +4: y never falls below REARM, the rising edge at 105 is
+  // still a loss
+  waveform(-1, 0, 1, tail_pulse);
+  start_channel(0x00320064, 100, 0);
+  run_samples(delay, 1, 2000);
+  CHECK_EQ("tail pulse in DEAD: triggers", cm_model_counter(0, 0), 1);
+  CHECK_EQ("tail pulse in DEAD: losses", cm_model_counter(0, 1), 1);
+  drain_records(stamps, 4, &count);
+  CHECK_EQ("tail pulse in DEAD: records", count, 1);
+
+  // PU_THR 250: the first pulse's own edge is sample 102, after its trigger
+  // at 101, and is not a loss; the edge at 131 is
+  waveform(-1, 0, 1, late_edge);
+  start_channel(0x00320064, 250, 0);
+  run_samples(delay, 1, 2000);
+  CHECK_EQ("own edge after trigger: triggers", cm_model_counter(0, 0), 1);
+  CHECK_EQ("own edge after trigger: losses", cm_model_counter(0, 1), 1);
+  drain_records(stamps, 4, &count);
+  CHECK_EQ("own edge after trigger: stamp", stamps[0], 203);
+
+  // DC step of 60 at sample 100 with REARM_TIMEOUT 0: one trigger, the step
+  // is its own edge, and the channel stays in WAIT_REARM, so both pulses on
+  // the step are losses
+  waveform(100, 60, 2, step_pulses);
+  start_channel(0x00190032, 40, 0);
+  run_samples(delay, 1, 2400);
+  CHECK_EQ("step, no timeout: triggers", cm_model_counter(0, 0), 1);
+  CHECK_EQ("step, no timeout: losses", cm_model_counter(0, 1), 2);
+  drain_records(stamps, 4, &count);
+  CHECK_EQ("step, no timeout: stamp of the step", stamps[0], 201);
+
+  // REARM_TIMEOUT 100: DEAD 101 .. 163, WAIT_REARM 164 .. 263, RECOVER from
+  // 264, the tracker moves from 272 and y falls to 23 at 287, so sample 288 is
+  // ARMED. A pulse at 200 (WAIT_REARM) and one at 286, whose edge at 287
+  // keeps y above REARM, are losses; the pulse at 700 triggers.
+  waveform(100, 60, 3, wait_pulses);
+  start_channel(0x00190032, 40, 100 << 16);
+  run_samples(delay, 1, 3000);
+  CHECK_EQ("step, timeout 100: triggers", cm_model_counter(0, 0), 2);
+  CHECK_EQ("step, timeout 100: losses", cm_model_counter(0, 1), 2);
+  drain_records(stamps, 4, &count);
+  CHECK_EQ("step, timeout 100: records", count, 2);
+  CHECK_EQ("step, timeout 100: stamp after recovery", stamps[1], 2 * 701 + 1);
+
+  // The same step with a pulse at 287: ARMED at 288, trigger at 288
+  waveform(100, 60, 1, rearm_pulse);
+  start_channel(0x00190032, 40, 100 << 16);
+  run_samples(delay, 1, 2400);
+  CHECK_EQ("step, first armed sample: triggers", cm_model_counter(0, 0), 2);
+  CHECK_EQ("step, first armed sample: losses", cm_model_counter(0, 1), 0);
+  drain_records(stamps, 4, &count);
+  CHECK_EQ("step, first armed sample: stamp", stamps[1], 2 * 288 + 1);
+
+  // Timeout field decoded and read back
+  {
+    uint32_t value;
+    cm_model_apb_read(0x410, &value);
+    CHECK_EQ("CH_DEAD_TIME with REARM_TIMEOUT 100", value, 100 << 16);
+  }
+  waveform(-1, 0, 0, NULL);
+}
+
 int main(void) {
   case_registers();
   case_latency();
@@ -307,6 +437,7 @@ int main(void) {
   case_pulse();
   case_round_robin();
   case_sync();
+  case_trigger_states();
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }
