@@ -14,6 +14,7 @@
 #define PG_CODE_MAX     16383
 #define PG_UNDER_FACTOR 4.0
 #define PG_TWO_PI       6.283185307179586
+#define PG_STEPS        16
 
 // ============================================================================
 // State
@@ -59,6 +60,12 @@ typedef struct {
 
   pg_list_t active;
   pg_list_t truth;
+
+  // DC steps, each a linear ramp that then stays
+  int      step_count;
+  double   step_start[PG_STEPS];
+  double   step_height[PG_STEPS];
+  double   step_rise[PG_STEPS];
 } pg_channel_t;
 
 static pg_channel_t pg_chan[PG_CHANNELS];
@@ -319,6 +326,43 @@ void pg_pulse(int ch, double delay_samples, double amplitude, int neutron) {
   add_pulse(&pg_chan[ch], (double)pg_chan[ch].index + delay_samples, amplitude, neutron != 0);
 }
 
+void pg_step(int ch, double delay_samples, double height, double rise_samples) {
+  pg_channel_t *chan;
+
+  if (ch < 0 || ch >= PG_CHANNELS) {
+    return;
+  }
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+  chan = &pg_chan[ch];
+  if (chan->step_count == PG_STEPS) {
+    return;
+  }
+  chan->step_start[chan->step_count]  = (double)chan->index + delay_samples;
+  chan->step_height[chan->step_count] = height;
+  chan->step_rise[chan->step_count]   = rise_samples;
+  chan->step_count++;
+}
+
+static double step_level(const pg_channel_t *chan, double now) {
+  double level = 0.0;
+  int    index;
+
+  for (index = 0; index < chan->step_count; index++) {
+    double t = now - chan->step_start[index];
+    if (t < 0.0) {
+      continue;
+    }
+    if (chan->step_rise[index] > 0.0 && t < chan->step_rise[index]) {
+      level += chan->step_height[index] * t / chan->step_rise[index];
+    } else {
+      level += chan->step_height[index];
+    }
+  }
+  return level;
+}
+
 int pg_next(int ch) {
   pg_channel_t *chan;
   double now, value, signal = 0.0, span;
@@ -360,6 +404,7 @@ int pg_next(int ch) {
   }
   chan->active.count = kept;
 
+  signal += step_level(chan, now);
   value = chan->baseline + (chan->polarity ? -signal : signal);
   if (chan->wander_amp != 0.0 && chan->wander_period > 0.0) {
     value += chan->wander_amp * sin(PG_TWO_PI * now / chan->wander_period);

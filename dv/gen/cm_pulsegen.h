@@ -45,6 +45,10 @@ int  pg_next(int ch);
 void pg_pulse(int ch, double delay_samples, double amplitude, int neutron);
 int  pg_truth(int ch, int index, double *start, double *amplitude);
 
+// DC level change of `height` codes from delay_samples on, reached linearly
+// over rise_samples, and kept. Steps are not pulses and are not counted.
+void pg_step(int ch, double delay_samples, double height, double rise_samples);
+
 // Number of pulses generated so far on channel ch (random and directed).
 int  pg_count(int ch);
 
