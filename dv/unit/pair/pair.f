@@ -15,6 +15,8 @@ rtl/cm_front.sv
 rtl/cm_wbuf.sv
 rtl/cm_feat.sv
 dv/checkers/cm_fifo_checker.sv
+dv/checkers/cm_adc_checker.sv
+dv/checkers/cm_front_checker.sv
 dv/checkers/cm_time_checker.sv
 dv/checkers/cm_wbuf_checker.sv
 dv/checkers/cm_feat_checker.sv

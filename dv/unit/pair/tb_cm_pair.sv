@@ -51,6 +51,12 @@ module tb_cm_pair;
     input int  neutron
   );
   import "DPI-C" function int pg_count(input int ch);
+  import "DPI-C" function void pg_step(
+    input int  ch,
+    input real delay_samples,
+    input real height,
+    input real rise_samples
+  );
 
   localparam int unsigned PAIR = 0;
   localparam int unsigned DRIVEN = 2;
@@ -230,6 +236,7 @@ module tb_cm_pair;
     int rearm;
     int pileup_threshold;
     int dead_time;
+    int rearm_timeout;
     int pre;
     int short_len;
     int long_len;
@@ -257,6 +264,7 @@ module tb_cm_pair;
     value.rearm            = 50;
     value.pileup_threshold = 100;
     value.dead_time        = 0;
+    value.rearm_timeout    = 1024;
     value.pre              = 8;
     value.short_len        = 16;
     value.long_len         = 64;
@@ -291,6 +299,7 @@ module tb_cm_pair;
     channel_cfg[ch].rearm_threshold  = SAMPLE_W'(value.rearm);
     channel_cfg[ch].pileup_threshold = SAMPLE_W'(value.pileup_threshold);
     channel_cfg[ch].dead_time        = DEAD_TIME_W'(value.dead_time);
+    channel_cfg[ch].rearm_timeout    = REARM_TIMEOUT_W'(value.rearm_timeout);
     channel_cfg[ch].pre_trigger      = 5'(value.pre);
     channel_cfg[ch].short_len        = GATE_W'(value.short_len);
     channel_cfg[ch].long_len         = GATE_W'(value.long_len);
@@ -310,7 +319,7 @@ module tb_cm_pair;
     model_write(base + 'h04, value.sat_low | (value.sat_high << 16));
     model_write(base + 'h08, value.threshold | (value.rearm << 16));
     model_write(base + 'h0C, value.pileup_threshold);
-    model_write(base + 'h10, value.dead_time);
+    model_write(base + 'h10, value.dead_time | (value.rearm_timeout << 16));
     model_write(
         base + 'h18,
         value.pre | (value.short_len << 8) | (value.long_len << 16) | (value.peak_window << 24));
@@ -590,6 +599,47 @@ module tb_cm_pair;
     end
   endtask
 
+  // DC step of 60 codes with pulses in its dead time, in WAIT_REARM and after
+  // the tracker has absorbed it (REARM_TIMEOUT plus PRE + 1 plus about 14
+  // samples). Without the time-out every pulse after the step is a loss.
+  task automatic step_pulses(input int count);
+    int timeout;
+    int recover;
+    timeout = settings[0].rearm_timeout;
+    recover = int'(dead_time[0]) + timeout + 9 + 14;
+    for (int i = 0; i < count; i++) begin
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        real at;
+        at = 4.0 + 3.0 * ch + fraction();
+        pg_pulse(ch, at, amplitude(400, 3000), $urandom_range(1));
+        pg_step(ch, at + 150.0, 60.0, 1.5);
+        pg_pulse(ch, at + 180.0, amplitude(400, 3000), $urandom_range(1));
+        pg_pulse(ch, at + 150.0 + real'(dead_time[0]) + real'(timeout / 2) + 5.0, amplitude(
+                 400, 3000), $urandom_range(1));
+        if (timeout != 0) begin
+          pg_pulse(ch, at + 150.0 + real'(recover) + 40.0, amplitude(400, 3000), $urandom_range(1));
+        end
+      end
+      wait_cycles(2 * (150 + recover + 300));
+    end
+  endtask
+
+  // Pulse A, B and D inside its dead time, C after it on their tails, E clear
+  task automatic tail_pulses(input int count);
+    for (int i = 0; i < count; i++) begin
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        real at;
+        at = 4.0 + 3.0 * ch + fraction();
+        pg_pulse(ch, at, amplitude(1000, 3000), $urandom_range(1));
+        pg_pulse(ch, at + real'(dead_time[0]) - 11.0, amplitude(1500, 3000), $urandom_range(1));
+        pg_pulse(ch, at + real'(dead_time[0]) - 3.0, amplitude(1500, 3000), $urandom_range(1));
+        pg_pulse(ch, at + real'(dead_time[0]) + 6.0, amplitude(1500, 3000), $urandom_range(1));
+        pg_pulse(ch, at + real'(dead_time[0]) + 600.0, amplitude(1000, 3000), $urandom_range(1));
+      end
+      wait_cycles(2 * (int'(dead_time[0]) + 1200));
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -672,6 +722,19 @@ module tb_cm_pair;
           settings[ch].dead_time = 80;
         end
       end
+      "step", "step_hold": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].threshold        = 50;
+          settings[ch].rearm            = 25;
+          settings[ch].pileup_threshold = 40;
+          settings[ch].rearm_timeout    = test_name == "step" ? 150 : 0;
+        end
+      end
+      "tail": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].rearm = 25;
+        end
+      end
       default: ;
     endcase
 
@@ -712,6 +775,9 @@ module tb_cm_pair;
       "saturated": single_pulses(16, 8000, 16000);
       "undershoot": single_pulses(16, 3000, 12000);
       "wander": random_spacing(30, 200, 3000);
+      "step": step_pulses(4);
+      "step_hold": step_pulses(1);
+      "tail": tail_pulses(6);
       "overrun_underrun": begin
         jitter_percent = 6;
         single_pulses(16, 300, 3000);
@@ -794,6 +860,24 @@ module tb_cm_pair;
             model_counts[0][3] + model_counts[1][3] > 0,
           "no overrun or no underrun");
       "poisson": check(lost_total > 0 && records_checked > 1000, "rate too low for the test");
+      "step":
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 8, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 12 and 8 expected", ch,
+              model_counts[ch][0], model_counts[ch][1]));
+      end
+      "step_hold":
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        check(model_counts[ch][0] == 2 && model_counts[ch][1] == 2, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 2 and 2 expected", ch,
+              model_counts[ch][0], model_counts[ch][1]));
+      end
+      "tail":
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 18, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 12 and 18 expected", ch,
+              model_counts[ch][0], model_counts[ch][1]));
+      end
       default: ;
     endcase
 
