@@ -287,7 +287,8 @@ samples that follow the trigger.
 A sample n of the dead period is a dead-time loss when it is a rising edge
 (section 5.5) and is not the pulse's own edge. The own edge is the first
 rising edge at or after the pulse's gate start g, wherever it falls. A loss
-clears the attempt flag and is counted in CH_LOSSES when RUN applies to n.
+clears the attempt flag whether or not RUN applies to n, and it is counted in
+CH_LOSSES only when RUN applies to n.
 Pulses that arrive on the tail of an earlier one are therefore counted, and
 PU_THR must be set below the rise over LAG samples of the smallest pulse to be
 counted. For each sample n of the run, in state:

@@ -37,15 +37,17 @@ module cm_front
   localparam int unsigned PEAK_LEFT_W = 5;
   localparam int unsigned TAP_W = $clog2(HISTORY_DEPTH);
   localparam int unsigned START_HOLD = 16;
+  localparam int unsigned COUNT_W = (DEAD_TIME_W > REARM_TIMEOUT_W) ? DEAD_TIME_W : REARM_TIMEOUT_W;
 
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
   localparam logic [EDGE_AGE_W-1:0] EDGE_AGE_MAX = '1;
 
-  typedef enum logic [1:0] {
-    STATE_START      = 2'd0,
-    STATE_ARMED      = 2'd1,
-    STATE_DEAD       = 2'd2,
-    STATE_WAIT_REARM = 2'd3
+  typedef enum logic [2:0] {
+    STATE_START      = 3'd0,
+    STATE_ARMED      = 3'd1,
+    STATE_DEAD       = 3'd2,
+    STATE_WAIT_REARM = 3'd3,
+    STATE_RECOVER    = 3'd4
   } trigger_state_e;
 
   // Both channels' histories interleaved, newest first, every entry the
@@ -89,7 +91,7 @@ module cm_front
   logic           [1:0]                     seeded_q;
   trigger_state_e [1:0]                     state_q;
   logic           [1:0]                     attempt_q;
-  logic           [1:0][   DEAD_TIME_W-1:0] dead_left_q;
+  logic           [1:0][       COUNT_W-1:0] dead_left_q;
   logic           [1:0][         RUN_W-1:0] clean_run_q;
   logic           [1:0]                     above_q;
   logic           [1:0][    EDGE_AGE_W-1:0] last_edge_age_q;
@@ -289,30 +291,22 @@ module cm_front
   end
 
   // ==========================================================================
-  // Stage 2: thresholds and trigger states
+  // Stage 2: thresholds
   // ==========================================================================
-  logic                             ch2;
-  logic                             update2;
-  logic           [   SAMPLE_W-1:0] trig_threshold2;
-  logic           [   SAMPLE_W-1:0] rearm_threshold2;
-  logic           [   SAMPLE_W-1:0] pileup_threshold2;
-  logic           [            4:0] pre2;
-  logic           [            4:0] peak_window2;
-  logic           [     GATE_W-1:0] long2;
-  logic           [            3:0] shift2;
-  logic           [DEAD_TIME_W-1:0] dead_time2;
-  logic                             at_threshold;
-  logic                             below_rearm;
-  logic                             above;
-  trigger_state_e                   state_cur;
-  trigger_state_e                   state_next;
-  logic                             attempt_next;
-  logic           [DEAD_TIME_W-1:0] dead_left_next;
-  logic           [      RUN_W-1:0] clean_run_cur;
-  logic           [      RUN_W-1:0] clean_run_next;
-  logic                             frozen;
-  logic                             trigger;
-  logic                             loss;
+  logic                ch2;
+  logic                update2;
+  logic [SAMPLE_W-1:0] trig_threshold2;
+  logic [SAMPLE_W-1:0] rearm_threshold2;
+  logic [SAMPLE_W-1:0] pileup_threshold2;
+  logic [         4:0] pre2;
+  logic [         4:0] peak_window2;
+  logic [  GATE_W-1:0] long2;
+  logic [         3:0] shift2;
+  logic [ COUNT_W-1:0] dead_time2;
+  logic [ COUNT_W-1:0] rearm_timeout2;
+  logic                at_threshold;
+  logic                below_rearm;
+  logic                above;
 
   assign ch2               = stage2_q.odd;
   assign update2           = valid2_q && live_q[ch2];
@@ -323,87 +317,12 @@ module cm_front
   assign peak_window2      = regs_front_channel_i[ch2].peak_window;
   assign long2             = regs_front_channel_i[ch2].long_len;
   assign shift2            = regs_front_channel_i[ch2].baseline_shift;
-  assign dead_time2        = regs_front_dead_time_i[ch2];
+  assign dead_time2        = COUNT_W'(regs_front_dead_time_i[ch2]);
+  assign rearm_timeout2    = COUNT_W'(regs_front_channel_i[ch2].rearm_timeout);
 
   assign at_threshold      = stage2_q.level >= $signed({1'b0, trig_threshold2});
   assign below_rearm       = stage2_q.level < $signed({1'b0, rearm_threshold2});
   assign above             = stage2_q.slope >= $signed({1'b0, pileup_threshold2});
-
-  assign state_cur         = seed2_q ? STATE_START : state_q[ch2];
-  assign clean_run_cur     = seed2_q ? '0 : clean_run_q[ch2];
-
-  always_comb begin
-    state_next     = state_cur;
-    attempt_next   = attempt_q[ch2];
-    dead_left_next = dead_left_q[ch2];
-    frozen         = 1'b0;
-    trigger        = 1'b0;
-    loss           = 1'b0;
-
-    unique case (state_cur)
-      STATE_START: begin
-        if (clean_run_cur >= RUN_W'(START_HOLD) && below_rearm) begin
-          state_next = STATE_ARMED;
-        end
-      end
-
-      STATE_ARMED: begin
-        if (active2_q && at_threshold) begin
-          trigger        = 1'b1;
-          frozen         = 1'b1;
-          attempt_next   = 1'b0;
-          dead_left_next = dead_time2 - DEAD_TIME_W'(1);
-          state_next     = STATE_DEAD;
-        end
-      end
-
-      STATE_DEAD: begin
-        frozen = 1'b1;
-        if (below_rearm) begin
-          attempt_next = 1'b1;
-        end else if (at_threshold && attempt_q[ch2]) begin
-          loss         = active2_q;
-          attempt_next = 1'b0;
-        end
-        if (dead_left_q[ch2] <= DEAD_TIME_W'(1)) begin
-          state_next = attempt_next ? STATE_ARMED : STATE_WAIT_REARM;
-        end else begin
-          dead_left_next = dead_left_q[ch2] - DEAD_TIME_W'(1);
-        end
-      end
-
-      STATE_WAIT_REARM: begin
-        frozen = 1'b1;
-        if (below_rearm) begin
-          state_next = STATE_ARMED;
-        end
-      end
-
-      default: begin
-        state_next = STATE_START;
-      end
-    endcase
-  end
-
-  assign clean_run_next = frozen ? '0 : (clean_run_cur == RUN_MAX) ? RUN_MAX :
-                          clean_run_cur + RUN_W'(1);
-
-  // ==========================================================================
-  // Stage 2: baseline tracker
-  // ==========================================================================
-  logic                         baseline_step;
-  logic signed [    DIFF_W-1:0] baseline_shifted;
-  logic        [BASELINE_W-1:0] baseline_next;
-
-  // c[n] >= PRE + 1 with c[n] = c[n-1] + 1 on a sample that is not frozen
-  logic                         unused_shifted;
-  assign unused_shifted = baseline_shifted[DIFF_W-1];
-
-  assign baseline_step = !frozen && (clean_run_cur >= RUN_W'(pre2));
-  assign baseline_shifted = stage2_q.error >>> shift2;
-  assign baseline_next    = baseline_step ?
-                            stage2_q.baseline + baseline_shifted[BASELINE_W-1:0] :
-                            stage2_q.baseline;
 
   // ==========================================================================
   // Stage 2: derivative rising edges
@@ -435,6 +354,113 @@ module cm_front
   // Rising edges from the gate start g = n_t - PRE up to the trigger sample
   assign edges_before = 2'(last_edge_next <= EDGE_AGE_W'(pre2)) +
                         2'(second_edge_next <= EDGE_AGE_W'(pre2));
+
+  // ==========================================================================
+  // Stage 2: trigger states
+  // ==========================================================================
+  trigger_state_e               state_cur;
+  trigger_state_e               state_next;
+  logic                         dead_period;
+  logic                         own_edge_seen;
+  logic                         attempt_next;
+  logic           [COUNT_W-1:0] dead_left_next;
+  logic           [  RUN_W-1:0] clean_run_cur;
+  logic           [  RUN_W-1:0] clean_run_next;
+  logic                         frozen;
+  logic                         trigger;
+  logic                         loss;
+  logic                         rearm;
+
+  assign state_cur     = seed2_q ? STATE_START : state_q[ch2];
+  assign clean_run_cur = seed2_q ? '0 : clean_run_q[ch2];
+
+  // The edge count runs on through the whole dead period, so a nonzero count
+  // means the pulse's own edge has passed and every later edge is a loss
+  assign dead_period   = state_cur inside {STATE_DEAD, STATE_WAIT_REARM, STATE_RECOVER};
+  assign own_edge_seen = edge_count_q[ch2] != 2'd0;
+  assign loss          = dead_period && rising && own_edge_seen;
+  assign rearm         = below_rearm && !loss;
+
+  always_comb begin
+    state_next     = state_cur;
+    attempt_next   = attempt_q[ch2];
+    dead_left_next = dead_left_q[ch2];
+    frozen         = 1'b0;
+    trigger        = 1'b0;
+
+    unique case (state_cur)
+      STATE_START: begin
+        if (clean_run_cur >= RUN_W'(START_HOLD) && below_rearm) begin
+          state_next = STATE_ARMED;
+        end
+      end
+
+      STATE_ARMED: begin
+        if (active2_q && at_threshold) begin
+          trigger        = 1'b1;
+          frozen         = 1'b1;
+          attempt_next   = 1'b0;
+          dead_left_next = dead_time2 - COUNT_W'(1);
+          state_next     = STATE_DEAD;
+        end
+      end
+
+      STATE_DEAD: begin
+        frozen       = 1'b1;
+        attempt_next = (attempt_q[ch2] || below_rearm) && !loss;
+        if (dead_left_q[ch2] <= COUNT_W'(1)) begin
+          state_next     = attempt_next ? STATE_ARMED : STATE_WAIT_REARM;
+          dead_left_next = rearm_timeout2;
+        end else begin
+          dead_left_next = dead_left_q[ch2] - COUNT_W'(1);
+        end
+      end
+
+      // The counter holds the WAIT_REARM samples still allowed, and a
+      // timeout of 0 stays at 0 so the channel waits for REARM only
+      STATE_WAIT_REARM: begin
+        frozen = 1'b1;
+        if (rearm) begin
+          state_next = STATE_ARMED;
+        end else if (dead_left_q[ch2] == COUNT_W'(1)) begin
+          state_next = STATE_RECOVER;
+        end
+        if (dead_left_q[ch2] != '0) begin
+          dead_left_next = dead_left_q[ch2] - COUNT_W'(1);
+        end
+      end
+
+      STATE_RECOVER: begin
+        if (rearm) begin
+          state_next = STATE_ARMED;
+        end
+      end
+
+      default: begin
+        state_next = STATE_START;
+      end
+    endcase
+  end
+
+  assign clean_run_next = frozen ? '0 : (clean_run_cur == RUN_MAX) ? RUN_MAX :
+                          clean_run_cur + RUN_W'(1);
+
+  // ==========================================================================
+  // Stage 2: baseline tracker
+  // ==========================================================================
+  logic                         baseline_step;
+  logic signed [    DIFF_W-1:0] baseline_shifted;
+  logic        [BASELINE_W-1:0] baseline_next;
+
+  // c[n] >= PRE + 1 with c[n] = c[n-1] + 1 on a sample that is not frozen
+  logic                         unused_shifted;
+  assign unused_shifted = baseline_shifted[DIFF_W-1];
+
+  assign baseline_step = !frozen && (clean_run_cur >= RUN_W'(pre2));
+  assign baseline_shifted = stage2_q.error >>> shift2;
+  assign baseline_next    = baseline_step ?
+                            stage2_q.baseline + baseline_shifted[BASELINE_W-1:0] :
+                            stage2_q.baseline;
 
   // ==========================================================================
   // Stage 2: peak window and long gate
@@ -475,24 +501,30 @@ module cm_front
   end
 
   always_comb begin
-    gate_open_next  = gate_open_q[ch2];
-    gate_left_next  = gate_left_q[ch2];
-    edge_count_next = edge_count_q[ch2];
-    gate_done       = 1'b0;
+    gate_open_next = gate_open_q[ch2];
+    gate_left_next = gate_left_q[ch2];
+    gate_done      = 1'b0;
     if (trigger) begin
-      edge_count_next = edges_before;
-      gate_left_next  = gate_after_trigger;
-      gate_open_next  = (gate_after_trigger != '0);
-      gate_done       = (gate_after_trigger == '0);
+      gate_left_next = gate_after_trigger;
+      gate_open_next = (gate_after_trigger != '0);
+      gate_done      = (gate_after_trigger == '0);
     end else if (gate_open_q[ch2]) begin
-      if (rising && edge_count_q[ch2] != 2'd2) begin
-        edge_count_next = edge_count_q[ch2] + 2'd1;
-      end
       gate_left_next = gate_left_q[ch2] - GATE_W'(1);
       if (gate_left_q[ch2] <= GATE_W'(1)) begin
         gate_open_next = 1'b0;
         gate_done      = 1'b1;
       end
+    end
+  end
+
+  // The gate lies inside the dead period (DT >= LONG), so counting through
+  // the dead period gives the gate's count at the gate end
+  always_comb begin
+    edge_count_next = edge_count_q[ch2];
+    if (trigger) begin
+      edge_count_next = edges_before;
+    end else if (dead_period && rising && edge_count_q[ch2] != 2'd2) begin
+      edge_count_next = edge_count_q[ch2] + 2'd1;
     end
   end
 
@@ -556,6 +588,10 @@ module cm_front
   // ==========================================================================
   logic [1:0] trigger_pulse_q;
   logic [1:0] loss_pulse_q;
+  logic       loss_counted;
+
+  // A loss always clears the attempt flag, but counts only inside the run
+  assign loss_counted = update2 && loss && active2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -563,7 +599,7 @@ module cm_front
       loss_pulse_q    <= '0;
     end else begin
       trigger_pulse_q <= {update2 && trigger && ch2, update2 && trigger && !ch2};
-      loss_pulse_q    <= {update2 && loss && ch2, update2 && loss && !ch2};
+      loss_pulse_q    <= {loss_counted && ch2, loss_counted && !ch2};
     end
   end
 

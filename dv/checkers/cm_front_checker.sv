@@ -28,7 +28,16 @@ module cm_front_checker
     input logic         [         1:0][       TS_W-1:0] pulse_timestamp_i,
     input logic         [         1:0]                  peak_open_i,
     input logic         [         1:0]                  gate_open_i,
-    input logic         [         1:0]                  seeded_i
+    input logic         [         1:0]                  seeded_i,
+    input logic                                         active_i,
+    input logic                                         frozen_i,
+    input logic                                         loss_i,
+    input logic                                         dead_i,
+    input logic                                         wait_rearm_i,
+    input logic                                         recover_i,
+    input logic                                         next_armed_i,
+    input logic                                         next_recover_i,
+    input logic                                         below_rearm_i
 );
 
   // Only a few fields of the stream, the events and the configuration are checked
@@ -39,6 +48,9 @@ module cm_front_checker
   // Trigger sample to trigger event, at the longest peak window
   localparam int unsigned EVENT_BOUND = 2 * PEAK_WIN_MAX + 4;
   localparam int unsigned SINCE_W = DEAD_TIME_W + 2;
+  localparam int unsigned EDGE_AGE_W = 6;
+  localparam int unsigned WAIT_COUNT_W = REARM_TIMEOUT_W + 1;
+  localparam logic [EDGE_AGE_W-1:0] EDGE_AGE_MAX = '1;
 
   // The properties sample rst_ni through disable iff, while the counters
   // below reset on it asynchronously
@@ -206,6 +218,131 @@ module cm_front_checker
     ) |-> pulse_timestamp_i[ch] == $past(
         pulse_timestamp_i[ch]
     ));
+
+    // ------------------------------------------------------------------------
+    // Dead period and losses
+    // ------------------------------------------------------------------------
+    // Rising edges, the dead period and the own edge are rebuilt here from
+    // the derivative, the trigger and ARMED alone
+    logic                    sample;
+    logic                    above;
+    logic                    rising;
+    logic                    above_q;
+    logic [  EDGE_AGE_W-1:0] edge_age_q;
+    logic                    in_dead_q;
+    logic                    own_seen_q;
+    logic [WAIT_COUNT_W-1:0] wait_count_q;
+    logic                    loss_expected_q;
+
+    assign sample = update_i && update_odd_i == Odd;
+    assign above  = slope_i >= $signed({1'b0, regs_front_channel_i[ch].pileup_threshold});
+    assign rising = above && !(seed_i ? regs_front_channel_i[ch].pileup_threshold == '0 : above_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        above_q    <= 1'b0;
+        edge_age_q <= EDGE_AGE_MAX;
+        in_dead_q  <= 1'b0;
+        own_seen_q <= 1'b0;
+      end else if (sample) begin
+        above_q <= above;
+        if (rising) begin
+          edge_age_q <= '0;
+        end else if (seed_i) begin
+          edge_age_q <= EDGE_AGE_MAX;
+        end else if (edge_age_q != EDGE_AGE_MAX) begin
+          edge_age_q <= edge_age_q + EDGE_AGE_W'(1);
+        end
+        if (seed_i) begin
+          in_dead_q <= 1'b0;
+        end else if (trigger_i) begin
+          in_dead_q  <= 1'b1;
+          own_seen_q <= rising || edge_age_q < EDGE_AGE_W'(regs_front_channel_i[ch].pre_trigger);
+        end else if (in_dead_q) begin
+          in_dead_q  <= !next_armed_i;
+          own_seen_q <= own_seen_q || rising;
+        end
+      end
+    end
+
+    assert_loss_only_dead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sample && loss_i |-> in_dead_q);
+
+    assert_loss_not_own_edge :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sample && loss_i |-> own_seen_q);
+
+    assert_every_later_edge_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && in_dead_q && !seed_i && rising && own_seen_q |-> loss_i);
+
+    assert_dead_states :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i |-> in_dead_q == (dead_i || wait_rearm_i || recover_i));
+
+    assert_no_arm_on_loss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sample && loss_i |-> !next_armed_i);
+
+    assert_gate_inside_dead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && gate_open_i[ch] |-> dead_i);
+
+    // Counted exactly when RUN applies, one edge after the sample
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loss_expected_q <= 1'b0;
+      end else begin
+        loss_expected_q <= sample && loss_i && active_i;
+      end
+    end
+
+    assert_loss_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) front_regs_loss_o[ch] == loss_expected_q);
+
+    // ------------------------------------------------------------------------
+    // Re-arm timeout
+    // ------------------------------------------------------------------------
+    // Consecutive WAIT_REARM samples before the current one
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_count_q <= '0;
+      end else if (sample) begin
+        if (wait_rearm_i && !seed_i) begin
+          wait_count_q <= wait_count_q + 1'b1;
+        end else begin
+          wait_count_q <= '0;
+        end
+      end
+    end
+
+    assert_recover_after_timeout :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && next_recover_i && !recover_i |->
+      wait_rearm_i && regs_front_channel_i[ch].rearm_timeout != '0 &&
+      wait_count_q + 1'b1 == WAIT_COUNT_W'(regs_front_channel_i[ch].rearm_timeout));
+
+    assert_timeout_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && wait_rearm_i && regs_front_channel_i[ch].rearm_timeout != '0 &&
+      wait_count_q + 1'b1 == WAIT_COUNT_W'(regs_front_channel_i[ch].rearm_timeout) &&
+      !(below_rearm_i && !loss_i) |-> next_recover_i);
+
+    assert_rearm_from_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && (wait_rearm_i || recover_i) |->
+      next_armed_i == (below_rearm_i && !loss_i));
+
+    assert_wait_frozen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && (dead_i || wait_rearm_i) |-> frozen_i);
+
+    assert_recover_tracks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && recover_i |-> !frozen_i);
+
+    // A DC step that holds y above REARM must still come back to ARMED
+    cover_recover_rearm :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && recover_i && next_armed_i);
   end
 
   /* verilator lint_on SYNCASYNCNET */
@@ -236,5 +373,14 @@ bind cm_front cm_front_checker u_cm_front_checker (
     .pulse_timestamp_i     (pulse_timestamp_q),
     .peak_open_i           (peak_open_q),
     .gate_open_i           (gate_open_q),
-    .seeded_i              (seeded_q)
+    .seeded_i              (seeded_q),
+    .active_i              (active2_q),
+    .frozen_i              (frozen),
+    .loss_i                (loss),
+    .dead_i                (state_cur == STATE_DEAD),
+    .wait_rearm_i          (state_cur == STATE_WAIT_REARM),
+    .recover_i             (state_cur == STATE_RECOVER),
+    .next_armed_i          (state_next == STATE_ARMED),
+    .next_recover_i        (state_next == STATE_RECOVER),
+    .below_rearm_i         (below_rearm)
 );
