@@ -11,6 +11,7 @@ module cm_hist_checker
     input logic                   rst_ni,
     input logic                   hist_fab_ready_o,
     input logic                   hit_take,
+    input logic                   hit_keep,
     input logic                   hit_read,
     input logic                   hit_write,
     input logic                   sweep_write,
@@ -31,6 +32,8 @@ module cm_hist_checker
   localparam int unsigned BIN_COUNT = 1 << BIN_INDEX_W;
   localparam logic [HIST_BIN_W-1:0] COUNT_FULL = '1;
   localparam int unsigned READ_BOUND = 16;
+  localparam int unsigned FLIGHT_DEPTH = 8;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_DEPTH);
 
   default clocking @(posedge clk_i);
   endclocking
@@ -139,6 +142,78 @@ module cm_hist_checker
   assert property (hist_regs_drop_o |-> $past(clearing_q || regs_hist_clear_i));
 
   // ==========================================================================
+  // Hits in flight against the sweep
+  // ==========================================================================
+  // Each clear request opens a new epoch. A kept hit carries the epoch it
+  // was taken in until its update is written, and each bin remembers the
+  // epoch of the last sweep write to it. An update from an earlier epoch
+  // landing on a bin that a later sweep has already cleared would keep a hit
+  // from before the clear.
+  int unsigned                 epoch;
+  int unsigned                 swept_epoch  [   BIN_COUNT];
+  logic        [BIN_COUNT-1:0] swept_known;
+  int unsigned                 flight_epoch [FLIGHT_DEPTH];
+  logic        [   FLIGHT_W:0] flight_count;
+  logic        [ FLIGHT_W-1:0] flight_tail;
+  logic                        flight_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch <= 0;
+    end else if (regs_hist_clear_i) begin
+      epoch <= epoch + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_known <= '0;
+    end else if (sweep_write) begin
+      swept_known[ram_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_write) begin
+      swept_epoch[ram_addr] <= epoch;
+    end
+  end
+
+  assign flight_tail = FLIGHT_W'(hit_write ? flight_count - 1'b1 : flight_count);
+
+  // Updates are written in the order their hits were taken, so the oldest
+  // hit in flight is the one being written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_count <= '0;
+    end else begin
+      if (hit_write) begin
+        for (int entry = 0; entry < FLIGHT_DEPTH - 1; entry++) begin
+          flight_epoch[entry] <= flight_epoch[entry+1];
+        end
+      end
+      if (hit_keep) begin
+        flight_epoch[flight_tail] <= epoch;
+      end
+      flight_count <= flight_count + (FLIGHT_W + 1)'(hit_keep) - (FLIGHT_W + 1)'(hit_write);
+    end
+  end
+
+  assign flight_stale = swept_known[ram_addr] && swept_epoch[ram_addr] > flight_epoch[0];
+
+  assert_flight_bounded :
+  assert property (flight_count < (FLIGHT_W + 1)'(FLIGHT_DEPTH));
+
+  assert_write_has_hit :
+  assert property (hit_write |-> flight_count != '0);
+
+  assert_no_update_after_sweep :
+  assert property (hit_write |-> !flight_stale);
+
+  cover_clear_with_hit_in_flight :
+  cover property (regs_hist_clear_i && flight_count != '0);
+
+  // ==========================================================================
   // Host read bound
   // ==========================================================================
   int unsigned read_wait;
@@ -174,6 +249,7 @@ bind cm_hist cm_hist_checker u_cm_hist_checker (
     .rst_ni           (rst_ni),
     .hist_fab_ready_o (hist_fab_ready_o),
     .hit_take         (hit_take),
+    .hit_keep         (hit_keep),
     .hit_read         (hit_read),
     .hit_write        (hit_write),
     .sweep_write      (sweep_write),
