@@ -100,6 +100,19 @@ time_front_ts_i tap that holds TS at that edge. The dead time comes from
 regs_front_dead_time_i, which is already the effective value of section 9.3
 of the specification.
 
+The trigger state of each channel takes three bits, for START, ARMED, DEAD,
+WAIT_REARM and RECOVER. One 12-bit counter per channel serves both timed
+states. It counts the DEAD samples down from DT - 1, and on entry to
+WAIT_REARM it is loaded with REARM_TIMEOUT and counts the WAIT_REARM samples
+down, so RECOVER follows the sample that finds it at 1. A timeout of 0 holds
+it at 0. The two-bit rising-edge count of the long gate keeps counting
+through the whole dead period. It is loaded at the trigger sample with the
+edges since the gate start, so a nonzero count means the pulse's own edge has
+passed, and every later rising edge of the dead period is a loss. The loss
+clears the attempt flag and blocks re-arming at its own sample, and it is
+counted only when the sample is in the run. Because DT >= LONG, the gate lies
+inside the dead period and the count at the gate end is still the gate's own.
+
 3.3 cm_wbuf
 -----------
 
@@ -313,9 +326,13 @@ cm_hist takes hits only in write-slot cycles. Its three-stage binning
 pipeline then lands each RAM read in a read-slot cycle, and the update of the
 bin is written in the write slot three cycles after its read. An update still
 pending for the same bin is forwarded in place of the RAM data, so
-back-to-back hits on one bin are all counted. A clear request during a sweep
-restarts it from bin 0, and hits already taken finish first. A host read is
-served in the first cycle that no hit or sweep uses the RAM.
+back-to-back hits on one bin are all counted. The sweep writes its first bin
+only when the binning pipeline and the update register are empty, and a hit
+that arrives with the clear request or during the sweep is dropped. A hit
+taken before the request therefore writes its bin before the sweep reaches
+it, and the sweep clears it. A clear request during a sweep restarts it from
+bin 0. A host read is served in the first cycle that no hit or sweep uses the
+RAM.
 
 cm_dma_format turns a decision record into the five words of section 12.1 of
 the specification and keeps it at the head of the fabric queue until its last
@@ -397,7 +414,8 @@ testbench builds. What each one checks is listed in the following table.
 Checker                Checks
 =====================  ========================================================
 cm_adc_checker         slot pairing, sample ages, repeats and loss pulses
-cm_front_checker       trigger rules, seed, gate ends and trigger event bound
+cm_front_checker       trigger rules, seed, gate ends and trigger event bound,
+                       dead-period losses, re-arm timeout
 cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
 cm_feat_checker        contexts, gate start, record latency, CFD round trip
 cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
@@ -405,7 +423,8 @@ cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
 cm_tree_checker        decision order and depth, model access while idle
 cm_rel_checker         no late decision, no full queue, one strobe at a time
 cm_fab_checker         sink decode, occupancy, one drop per refused copy
-cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads
+cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads,
+                       no update after the sweep of its bin
 cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers
 cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting
 cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc
