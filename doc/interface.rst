@@ -291,7 +291,9 @@ clears the attempt flag whether or not RUN applies to n, and it is counted in
 CH_LOSSES only when RUN applies to n.
 Pulses that arrive on the tail of an earlier one are therefore counted, and
 PU_THR must be set below the rise over LAG samples of the smallest pulse to be
-counted. For each sample n of the run, in state:
+counted. A pulse without a rising edge of its own (a DC step smaller than
+PU_THR, for example) takes the first rising edge of its dead period as its own
+edge, and that edge is not counted. For each sample n of the run, in state:
 
 .. list-table::
    :header-rows: 1
