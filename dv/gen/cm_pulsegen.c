@@ -14,7 +14,7 @@
 #define PG_CODE_MAX     16383
 #define PG_UNDER_FACTOR 4.0
 #define PG_TWO_PI       6.283185307179586
-#define PG_STEPS        16
+#define PG_STEPS        64
 
 // ============================================================================
 // State
@@ -345,21 +345,27 @@ void pg_step(int ch, double delay_samples, double height, double rise_samples) {
   chan->step_count++;
 }
 
-static double step_level(const pg_channel_t *chan, double now) {
+// Completed steps are folded into the baseline, so that only pending ones
+// take a place in the list
+static double step_level(pg_channel_t *chan, double now) {
   double level = 0.0;
-  int    index;
+  int    index, kept = 0;
 
   for (index = 0; index < chan->step_count; index++) {
     double t = now - chan->step_start[index];
-    if (t < 0.0) {
+    if (t >= 0.0 && t >= chan->step_rise[index]) {
+      chan->baseline += chan->polarity ? -chan->step_height[index] : chan->step_height[index];
       continue;
     }
-    if (chan->step_rise[index] > 0.0 && t < chan->step_rise[index]) {
+    if (t >= 0.0) {
       level += chan->step_height[index] * t / chan->step_rise[index];
-    } else {
-      level += chan->step_height[index];
     }
+    chan->step_start[kept]  = chan->step_start[index];
+    chan->step_height[kept] = chan->step_height[index];
+    chan->step_rise[kept]   = chan->step_rise[index];
+    kept++;
   }
+  chan->step_count = kept;
   return level;
 }
 
