@@ -132,13 +132,13 @@ module tb_cm_pair;
     global_cfg.run = run_q;
   end
 
+  cfd_request_t feat_time_cfd_pair;
+
   // Only pair 0 has a feature unit, the other lanes idle
   always_comb begin
     feat_time_cfd = '0;
     feat_time_cfd[PAIR] = feat_time_cfd_pair;
   end
-
-  cfd_request_t feat_time_cfd_pair;
 
   assign wbuf_read = '0;
 
@@ -640,6 +640,33 @@ module tb_cm_pair;
     end
   endtask
 
+  // Noise-free levels built from steps, LAG 3. The trigger at 0 holds y at
+  // 100 through the dead time. Near its end y steps down so that the last
+  // but one DEAD sample is a loss, and the first WAIT_REARM sample is a
+  // rising edge with y below REARM (55 < 60), so that sample must not re-arm.
+  // The next sample at 100 would trigger a channel re-armed there.
+  task automatic rearm_loss_levels(input int count);
+    int levels[10] = '{100, 15, 0, 45, 30, 30, 60, 55, 100, 0};
+    int offsets[10];
+    for (int i = 0; i < 10; i++) begin
+      offsets[i] = i == 0 ? 0 : int'(dead_time[0]) - 7 + i;
+    end
+    offsets[9] = int'(dead_time[0]) + 25;
+    for (int i = 0; i < count; i++) begin
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        int level;
+        level = 0;
+        for (int step = 0; step < 10; step++) begin
+          pg_step(ch, real'(8 + 3 * ch + offsets[step]), real'(levels[step] - level), 0.0);
+          level = levels[step];
+        end
+        pg_pulse(ch, real'(8 + 3 * ch + int'(dead_time[0]) + 200), amplitude(500, 2000),
+                 $urandom_range(1));
+      end
+      wait_cycles(2 * (int'(dead_time[0]) + 500));
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -735,6 +762,25 @@ module tb_cm_pair;
           settings[ch].rearm = 25;
         end
       end
+      "own_late": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].threshold        = 50;
+          settings[ch].rearm            = 25;
+          settings[ch].pileup_threshold = 300;
+          settings[ch].deriv_lag        = 1;
+          pg_set(ch, "tau_rise", 6.0);
+          pg_set(ch, "tau_fast", 12.0);
+        end
+      end
+      "rearm_loss": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].threshold        = 80;
+          settings[ch].rearm            = 60;
+          settings[ch].pileup_threshold = 20;
+          settings[ch].deriv_lag        = 3;
+          pg_set(ch, "noise_rms", 0.0);
+        end
+      end
       default: ;
     endcase
 
@@ -778,6 +824,8 @@ module tb_cm_pair;
       "step": step_pulses(4);
       "step_hold": step_pulses(1);
       "tail": tail_pulses(6);
+      "own_late": single_pulses(24, 1500, 2500);
+      "rearm_loss": rearm_loss_levels(6);
       "overrun_underrun": begin
         jitter_percent = 6;
         single_pulses(16, 300, 3000);
@@ -807,7 +855,7 @@ module tb_cm_pair;
 
     // Leftovers on either side
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      foreach (dut_records[ch][i]) begin
+      for (int i = 0; i < dut_records[ch].size(); i++) begin
         check(1'b0, $sformatf(
               "extra record: channel %0d seq %0d at edge %0d",
               ch,
@@ -815,7 +863,7 @@ module tb_cm_pair;
               dut_records[ch][i].at_edge
               ));
       end
-      foreach (model_records[ch][i]) begin
+      for (int i = 0; i < model_records[ch].size(); i++) begin
         check(1'b0, $sformatf(
               "missing record: channel %0d seq %0d held at %0d",
               ch,
@@ -870,6 +918,18 @@ module tb_cm_pair;
       for (int ch = 0; ch < DRIVEN; ch++) begin
         check(model_counts[ch][0] == 2 && model_counts[ch][1] == 2, $sformatf(
               "channel %0d: %0d triggers and %0d losses, 2 and 2 expected", ch,
+              model_counts[ch][0], model_counts[ch][1]));
+      end
+      "own_late":
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        check(model_counts[ch][0] == 24 && model_counts[ch][1] == 0, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 24 and 0 expected", ch,
+              model_counts[ch][0], model_counts[ch][1]));
+      end
+      "rearm_loss":
+      for (int ch = 0; ch < DRIVEN; ch++) begin
+        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 12, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 12 and 12 expected", ch,
               model_counts[ch][0], model_counts[ch][1]));
       end
       "tail":
