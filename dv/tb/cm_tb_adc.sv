@@ -26,6 +26,11 @@ module cm_tb_adc
   bit     [NUM_CHANNELS-1:0]   last_regular;
   logic   [SAMPLE_W-1:0]       last_code        [NUM_CHANNELS];
 
+  // Generator sample i of channel c arrives at edge first_edge[c] + 2 i
+  longint                      first_edge       [NUM_CHANNELS];
+  bit                          log_codes;
+  int                          codes            [NUM_CHANNELS][$];
+
   // Arrival edge parity of every channel; bit c set puts channel c on odd edges
   function automatic void set_phase(bit [NUM_CHANNELS-1:0] parity);
     phase = parity;
@@ -59,6 +64,7 @@ module cm_tb_adc
     adc_valid = '0;
     adc_data  = '0;
     foreach (last_code[ch]) last_code[ch] = '0;
+    foreach (first_edge[ch]) first_edge[ch] = -1;
 
     forever begin
       @(posedge clk);
@@ -84,6 +90,8 @@ module cm_tb_adc
         adc_valid[ch]  = 1'b0;
         if (regular) begin
           code = pg_next(ch);
+          if (first_edge[ch] < 0) first_edge[ch] = arrival;
+          if (log_codes) codes[ch].push_back(code);
           if (underruns_pending[ch] > 0) begin
             underruns_pending[ch]--;
             last_regular[ch] = 1'b0;

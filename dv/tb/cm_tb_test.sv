@@ -1180,6 +1180,8 @@ module cm_tb_test
     job(JOB_START, "", 1'b0);
   endtask
 
+  `include "dv/tb/cm_tb_test_front.svh"
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -1216,6 +1218,14 @@ module cm_tb_test
         sustained_rate(microseconds);
       end
       "histogram": histogram();
+      "baseline_step": baseline_step(200);
+      "baseline_step_no_timeout": baseline_step(0);
+      "tail_losses": tail_losses();
+      "loss_accounting": begin
+        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
+        loss_accounting(microseconds);
+      end
+      "hist_clear_race": hist_clear_race();
       "classification": begin
         if (!$value$plusargs("records=%d", record_target)) record_target = 50000;
         cm_tb.cycle_budget = 400000 + longint'(record_target) * 120;
