@@ -281,7 +281,8 @@
       for (int ch = 0; ch < 4; ch++) expect_pulse(ch, 1.0 + 3 * ch, amplitude(400, 3000), OUTCOME_TRIGGER);
       samples(300);
 
-      // The step, then pulses in the dead time, in WAIT_REARM and after recovery
+      // The step, then pulses in the dead time, in WAIT_REARM, early in
+      // RECOVER and after recovery
       for (int ch = 0; ch < 4; ch++) begin
         real at;
         at = 2.0 + 2 * ch + real'(prng_range(prng, 0, 99)) / 100.0;
@@ -290,12 +291,13 @@
         expect_pulse(ch, at + 30.0, amplitude(400, 3000), OUTCOME_LOSS);
         expect_pulse(ch, at + dead + rearm_timeout / 2 + 5.0, amplitude(400, 3000), OUTCOME_LOSS);
         if (rearm_timeout != 0) begin
-          expect_pulse(ch, at + recover + 40.0, amplitude(400, 3000), OUTCOME_TRIGGER);
+          expect_pulse(ch, at + dead + rearm_timeout + 6.0, amplitude(400, 3000), OUTCOME_LOSS);
+          expect_pulse(ch, at + recover + 150.0, amplitude(400, 3000), OUTCOME_TRIGGER);
         end else begin
           expect_pulse(ch, at + dead + 700.0, amplitude(400, 3000), OUTCOME_LOSS);
         end
       end
-      samples(recover + 1200);
+      samples(recover + 1400);
     end
 
     host_stop();
