@@ -20,16 +20,19 @@ SYNTH ?= gatesyn
 elab_command = $(SYNTH) lint --top $(1) --rules chip --no-latches \
   --ours $(2) --empty-blackboxes -f $(3)
 
-# Synthesis: top, SDC, Liberty files, kept modules, output folder, file list
+# Synthesis: top, SDC, Liberty files, kept modules, output folder, file list.
+# The script also writes the estimate's paths (estimate.txt). SYNTH_AIM is the
+# share of the period that synthesis builds for.
 SYNTH_THREADS ?= 2
-synth_command = $(SYNTH) --top $(1) --sdc $(2) $(addprefix --lib ,$(3)) \
-  $(addprefix --keep ,$(4)) --same-polarity --threads $(SYNTH_THREADS) \
-  -o $(5)/$(1).v --stat $(5)/cells.txt -f $(6) > $(5)/synth.log 2>&1 \
+SYNTH_AIM     ?= 0.9
+synth_command = $(SYNTH) tools/synth.tcl -top $(1) -sdc $(2) $(addprefix -lib ,$(3)) \
+  $(addprefix -keep ,$(4)) -threads $(SYNTH_THREADS) -aim $(SYNTH_AIM) \
+  -out $(5) -list $(6) > $(5)/synth.log 2>&1 \
   || { tail -20 $(5)/synth.log; exit 1; }
 
-# Cell count and timing summary from the synthesis reports
+# Cell counts of every unit and timing summary from the synthesis reports
 synth_report_command = $(PYTHON) tools/synth_report.py --cells $(1)/cells.txt \
-  --log $(1)/synth.log $(2)
+  --log $(1)/synth.log --estimate $(1)/estimate.txt --top $(TOP) $(2)
 
 # ============================================================================
 # Layout
