@@ -62,7 +62,8 @@ BUILD_TIMEOUT ?= 1800
 TESTS        ?=
 
 # Synthesis units and their cell targets (label:modules:share:target)
-SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree
+SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
+                cm_hist cm_dma cm_regs
 AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000
 
 include tools/tools.mk
