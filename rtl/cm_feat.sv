@@ -9,16 +9,17 @@ module cm_feat
     parameter int unsigned CONTEXT_DEPTH = 4,
     parameter int unsigned PILEUP_DEPTH  = 8
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  trigger_t              front_feat_trigger_i,
-    input  gate_end_t             front_feat_gate_end_i,
-    input  readback_t             wbuf_feat_readback_i,
-    input  channel_cfg_t    [1:0] regs_feat_channel_i,
-    output cfd_request_t          feat_time_cfd_o,
-    input  cfd_result_t           time_feat_cfd_i,
-    output feature_record_t       feat_arb_record_o,
-    output logic                  feat_regs_busy_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  trigger_t                      front_feat_trigger_i,
+    input  gate_end_t                     front_feat_gate_end_i,
+    input  readback_t                     wbuf_feat_readback_i,
+    input  channel_cfg_t    [        1:0] regs_feat_channel_i,
+    output cfd_request_t                  feat_time_cfd_o,
+    input  cfd_result_t                   time_feat_cfd_i,
+    input  logic            [STAMP_W-1:0] time_feat_cycle_i,
+    output feature_record_t               feat_arb_record_o,
+    output logic                          feat_regs_busy_o
 );
 
   // ==========================================================================
@@ -28,6 +29,7 @@ module cm_feat
   // as short as 10 samples, so four triggers of one channel can wait inside
   // the 40-sample readback delay while a fifth pulse is in its gate.
   localparam int unsigned CONTEXT_CNT_W = $clog2(CONTEXT_DEPTH + 1);
+  localparam int unsigned PENDING_W = CONTEXT_CNT_W + 1;
   localparam int unsigned PILEUP_CNT_W = $clog2(PILEUP_DEPTH + 1);
 
   localparam int unsigned LEVEL_W = 23;
@@ -44,39 +46,50 @@ module cm_feat
   localparam int unsigned CLAMP_W = FEATURE_W + 2;
   localparam int unsigned ENERGY_SUM_W = CLAMP_W + 1;
 
+  // A waiting gate start lies less than READ_DELAY samples ahead of the
+  // readback, so its low bits identify it
+  localparam int unsigned START_W = $clog2(READ_DELAY + 1);
+
+  // The record is held F(ch) = 2 (LONG - PRE) + FEATURE_BASE edges after the
+  // trigger slot edge, and the port edge is one or two edges before that slot
+  // edge. The stamp is rebuilt one cycle before the record, where the cycle
+  // counter reads the holding edge less one.
+  localparam int unsigned STAMP_BACK = FEATURE_BASE;
+
   // Token stages count from the cycle after the last gate sample's results
   // are registered (three cycles after the readback presented it)
   localparam int unsigned FINISH_DELAY = 3;
   localparam int unsigned STAGE_OUTPUT = FEAT_LATENCY - FINISH_DELAY;
   localparam int unsigned STAGE_MULT = GAIN_W;
-  localparam int unsigned STAGE_SHIFT = STAGE_MULT + 1;
-  localparam int unsigned STAGE_OFFSET = STAGE_SHIFT + 1;
+  localparam int unsigned STAGE_SHIFT = STAGE_OUTPUT - 1;
   localparam int unsigned TOKEN_STAGES = STAGE_OUTPUT + 1;
 
-  if (STAGE_OUTPUT < STAGE_OFFSET + 2) begin : g_latency_error
+  // The product stays in its channel's registers until the next finish, so
+  // the shift waits for the record and the energy is never held
+  if (STAGE_SHIFT < STAGE_MULT + 1) begin : g_latency_error
     $error("cm_feat: FEAT_LATENCY %0d is too short for the energy pipeline", FEAT_LATENCY);
   end
 
   typedef logic signed [SIGNED_W-1:0] value_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // Stamps and sequence numbers are not queued. The stamp keeps its low bit,
+  // which gives the port age, and the sequence numbers of a channel follow
+  // each other.
   typedef struct packed {
-    logic [SAMPLE_INDEX_W-1:0] gate_start;
-    logic [STAMP_W-1:0]        stamp;
-    logic [TS_W-1:0]           timestamp;
-    logic [SAMPLE_W-1:0]       baseline;
-    value_t                    peak;
-    logic [SEQ_W-1:0]          seq;
+    logic [START_W-1:0]  gate_start;
+    logic                stamp_low;
+    logic [TS_W-1:0]     timestamp;
+    logic [SAMPLE_W-1:0] baseline;
+    value_t              peak;
   } context_t;
 
   typedef struct packed {
-    logic [STAMP_W-1:0]      stamp;
-    logic [TS_W-1:0]         timestamp;
-    logic [SAMPLE_W-1:0]     baseline;
-    value_t                  peak;
-    logic [LEVEL_W-1:0]      level;
-    logic signed [TEN_W-1:0] nine_peak;
-    logic [SEQ_W-1:0]        seq;
+    logic                stamp_low;
+    logic [TS_W-1:0]     timestamp;
+    logic [SAMPLE_W-1:0] baseline;
+    value_t              peak;
+    logic [LEVEL_W-1:0]  level;
   } active_t;
 
   typedef struct packed {
@@ -145,6 +158,8 @@ module cm_feat
   logic     [         1:0][CONTEXT_CNT_W-1:0] context_count;
   logic     [         1:0]                    pileup_head;
   logic     [         1:0][ PILEUP_CNT_W-1:0] pileup_count;
+  logic     [         1:0][        SEQ_W-1:0] next_seq_q;
+  logic     [ LEVEL_W-1:0]                    start_level;
 
   logic                                       stage2_valid;
   logic                                       stage2_odd;
@@ -153,13 +168,10 @@ module cm_feat
   logic                                       stage2_rise;
   logic     [OFFSET_W-1:0]                    stage2_offset;
   value_t                                     stage2_value;
-  value_t                                     stage2_short_value;
-  value_t                                     stage2_tail1_value;
-  value_t                                     stage2_tail2_value;
-  sum_t                                       stage2_short_base;
+  logic                                       stage2_short_end;
+  logic                                       stage2_tail1_mark;
+  logic                                       stage2_tail2_mark;
   sum_t                                       stage2_long_base;
-  sum_t                                       stage2_tail1_base;
-  sum_t                                       stage2_tail2_base;
   logic     [  RISE_W-1:0]                    stage2_rise_base;
   logic                                       stage2_found_ten_base;
   logic                                       stage2_found_ninety_base;
@@ -181,9 +193,7 @@ module cm_feat
   value_t   [         1:0]                    cross_above_q;
   logic     [         1:0]                    saturated_q;
   logic     [         1:0]                    underrun_q;
-  value_t   [         1:0]                    previous_q;
 
-  sum_t                                       short_next;
   sum_t                                       long_next;
   sum_t                                       tail1_next;
   sum_t                                       tail2_next;
@@ -218,12 +228,11 @@ module cm_feat
     assign trigger_push = front_feat_trigger_i.valid && (front_feat_trigger_i.odd == ch[0]) &&
         ((context_count[ch] != CONTEXT_CNT_W'(CONTEXT_DEPTH)) || context_pop);
 
-    assign pushed.gate_start = front_feat_trigger_i.gate_start;
-    assign pushed.stamp = front_feat_trigger_i.stamp;
+    assign pushed.gate_start = front_feat_trigger_i.gate_start[START_W-1:0];
+    assign pushed.stamp_low = front_feat_trigger_i.stamp[0];
     assign pushed.timestamp = front_feat_trigger_i.timestamp;
     assign pushed.baseline = front_feat_trigger_i.baseline;
     assign pushed.peak = front_feat_trigger_i.peak;
-    assign pushed.seq = front_feat_trigger_i.seq;
 
     assign context_slot = context_pop ? context_count[ch] - CONTEXT_CNT_W'(1) : context_count[ch];
 
@@ -253,12 +262,41 @@ module cm_feat
     assign head[ch] = context_q[0];
 
     // ------------------------------------------------------------------------
+    // Sequence number of the next record
+    // ------------------------------------------------------------------------
+    // A trigger that finds no earlier pulse of its channel before its record
+    // sets the number, and every record counts it up.
+    logic [PENDING_W-1:0] pending_q;
+    logic                 record_here;
+    logic                 seq_load;
+
+    assign record_here = token_q[STAGE_OUTPUT].valid && (token_q[STAGE_OUTPUT].odd == ch[0]);
+    assign seq_load = trigger_push &&
+        ((pending_q == '0) || (pending_q == PENDING_W'(1) && record_here));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q <= '0;
+      end else if (trigger_push != record_here) begin
+        pending_q <= trigger_push ? pending_q + PENDING_W'(1) : pending_q - PENDING_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (seq_load) begin
+        next_seq_q[ch] <= front_feat_trigger_i.seq;
+      end else if (record_here) begin
+        next_seq_q[ch] <= next_seq_q[ch] + SEQ_W'(1);
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Gate position
     // ------------------------------------------------------------------------
     logic [GATE_W-1:0] position_q;
 
     assign start[ch]    = live && !active_q[ch] && (context_count[ch] != '0) &&
-        (readback_q.index == head[ch].gate_start);
+        (readback_q.index[START_W-1:0] == head[ch].gate_start);
     assign in_gate[ch] = start[ch] || (live && active_q[ch]);
     assign position[ch] = start[ch] ? '0 : position_q;
 
@@ -274,16 +312,15 @@ module cm_feat
       end
     end
 
+    // A gate starts only on its own channel's sample, so the level product
+    // of the presented channel serves both
     always_ff @(posedge clk_i) begin
       if (start[ch]) begin
-        active[ch].stamp <= head[ch].stamp;
+        active[ch].stamp_low <= head[ch].stamp_low;
         active[ch].timestamp <= head[ch].timestamp;
-        active[ch].baseline <= head[ch].baseline;
-        active[ch].peak <= head[ch].peak;
-        active[ch].level     <= LEVEL_W'(regs_feat_channel_i[ch].cfd_fraction) *
-            LEVEL_W'(head[ch].peak[SAMPLE_W-1:0]);
-        active[ch].nine_peak <= (TEN_W'(head[ch].peak) <<< 3) + TEN_W'(head[ch].peak);
-        active[ch].seq <= head[ch].seq;
+        active[ch].baseline  <= head[ch].baseline;
+        active[ch].peak      <= head[ch].peak;
+        active[ch].level     <= start_level;
       end
     end
 
@@ -343,19 +380,47 @@ module cm_feat
 
     always_ff @(posedge clk_i) begin
       if (update) begin
-        short_sum_q[ch] <= short_next;
         long_sum_q[ch]  <= long_next;
-        tail1_sum_q[ch] <= tail1_next;
-        tail2_sum_q[ch] <= tail2_next;
         rise_q[ch]      <= rise_next;
         saturated_q[ch] <= stage2_saturated;
         underrun_q[ch]  <= stage2_underrun;
-        previous_q[ch]  <= stage2_value;
+      end
+      if (update && stage2_short_end) begin
+        short_sum_q[ch] <= long_next;
+      end
+    end
+
+    // A tail register takes the long sum before its start and the difference
+    // at the last sample. A tail starting at sample 0 is never marked, so the
+    // gate start clears it.
+    always_ff @(posedge clk_i) begin
+      if (update && stage2_tail1_mark) begin
+        tail1_sum_q[ch] <= long_next;
+      end else if (update && stage2_last) begin
+        tail1_sum_q[ch] <= tail1_next;
+      end else if (update && stage2_first) begin
+        tail1_sum_q[ch] <= '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (update && stage2_tail2_mark) begin
+        tail2_sum_q[ch] <= long_next;
+      end else if (update && stage2_last) begin
+        tail2_sum_q[ch] <= tail2_next;
+      end else if (update && stage2_first) begin
+        tail2_sum_q[ch] <= '0;
+      end
+    end
+
+    // The sample before the crossing is kept until the crossing is found
+    always_ff @(posedge clk_i) begin
+      if (update && !stage2_crossed_base && !crossing) begin
+        cross_below_q[ch] <= stage2_value;
       end
       if (update && crossing) begin
         early_q[ch]       <= stage2_first;
         time_offset_q[ch] <= stage2_offset;
-        cross_below_q[ch] <= previous_q[ch];
         cross_above_q[ch] <= stage2_value;
       end
     end
@@ -400,19 +465,18 @@ module cm_feat
   // ==========================================================================
   // Stage 1: gate position, baseline subtraction, stage 2 operands
   // ==========================================================================
-  // A channel's samples are two cycles apart, so its sums and flags are
+  // A channel's samples are two cycles apart, so its long sum and flags are
   // already updated by its previous stage 2 when stage 1 reads them. Stage 1
-  // clears them at the gate start and applies the gate masks, which leaves a
-  // bare add in stage 2.
+  // clears them at the gate start, which leaves a bare add in stage 2.
   logic                       odd_live;
   logic                       first_live;
   logic        [SAMPLE_W-1:0] signal;
   logic        [SAMPLE_W-1:0] baseline_live;
   logic        [  GATE_W-1:0] position_live;
   logic        [  GATE_W-1:0] rise_end;
-  logic                       in_short;
-  logic                       in_tail1;
-  logic                       in_tail2;
+  logic                       short_end;
+  logic                       tail1_mark;
+  logic                       tail2_mark;
   value_t                     value_live;
   logic signed [OFFSET_W-1:0] offset_live;
 
@@ -423,10 +487,14 @@ module cm_feat
   assign position_live = position[odd_live];
   assign rise_end      = GATE_W'(regs_feat_channel_i[odd_live].pre_trigger) + GATE_W'(regs_feat_channel_i[odd_live].peak_window);
   assign last_live = (position_live == regs_feat_channel_i[odd_live].long_len - GATE_W'(1));
-  assign in_short = (position_live < regs_feat_channel_i[odd_live].short_len);
-  assign in_tail1 = (position_live >= regs_feat_channel_i[odd_live].tail1_start);
-  assign in_tail2 = (position_live >= regs_feat_channel_i[odd_live].tail2_start);
+  assign short_end = (position_live == regs_feat_channel_i[odd_live].short_len - GATE_W'(1));
+  assign tail1_mark = (position_live == regs_feat_channel_i[odd_live].tail1_start - GATE_W'(1));
+  assign tail2_mark = (position_live == regs_feat_channel_i[odd_live].tail2_start - GATE_W'(1));
   assign value_live = $signed({1'b0, signal}) - $signed({1'b0, baseline_live});
+
+  // Level of a gate starting on this sample
+  assign start_level = LEVEL_W'(regs_feat_channel_i[odd_live].cfd_fraction) *
+      LEVEL_W'(head[odd_live].peak[SAMPLE_W-1:0]);
 
   // Time base offset of a crossing at this sample
   always_comb begin
@@ -457,22 +525,19 @@ module cm_feat
   end
 
   always_ff @(posedge clk_i) begin
-    stage2_first       <= first_live;
-    stage2_last        <= last_live;
-    stage2_rise        <= (position_live < rise_end);
-    stage2_offset      <= offset_live;
-    stage2_value       <= value_live;
-    stage2_short_value <= in_short ? value_live : '0;
-    stage2_tail1_value <= in_tail1 ? value_live : '0;
-    stage2_tail2_value <= in_tail2 ? value_live : '0;
+    stage2_first      <= first_live;
+    stage2_last       <= last_live;
+    stage2_rise       <= (position_live < rise_end);
+    stage2_offset     <= offset_live;
+    stage2_value      <= value_live;
+    stage2_short_end  <= short_end;
+    stage2_tail1_mark <= tail1_mark;
+    stage2_tail2_mark <= tail2_mark;
   end
 
   // Running sums and flags, cleared at the gate start
   always_ff @(posedge clk_i) begin
-    stage2_short_base        <= first_live ? '0 : short_sum_q[odd_live];
     stage2_long_base         <= first_live ? '0 : long_sum_q[odd_live];
-    stage2_tail1_base        <= first_live ? '0 : tail1_sum_q[odd_live];
-    stage2_tail2_base        <= first_live ? '0 : tail2_sum_q[odd_live];
     stage2_rise_base         <= first_live ? '0 : rise_q[odd_live];
     stage2_found_ten_base    <= found_ten_q[odd_live] && !first_live;
     stage2_found_ninety_base <= found_ninety_q[odd_live] && !first_live;
@@ -494,7 +559,7 @@ module cm_feat
   logic                       above_level;
 
   assign peak2 = active[stage2_odd].peak;
-  assign nine_peak2 = active[stage2_odd].nine_peak;
+  assign nine_peak2 = (TEN_W'(peak2) <<< 3) + TEN_W'(peak2);
   assign level2 = active[stage2_odd].level;
   assign ten_value = (TEN_W'(stage2_value) <<< 3) + (TEN_W'(stage2_value) <<< 1);
   assign scaled_value = SCALED_W'(stage2_value) <<< BASELINE_FRAC;
@@ -508,10 +573,12 @@ module cm_feat
   assign crossing = stage2_rise && above_level && !stage2_crossed_base;
   assign crossed_next = crossing || stage2_crossed_base;
 
-  assign short_next = stage2_short_base + SUM_W'(stage2_short_value);
+  // At the last sample a tail is the long sum less the sum before its start
   assign long_next = stage2_long_base + SUM_W'(stage2_value);
-  assign tail1_next = stage2_tail1_base + SUM_W'(stage2_tail1_value);
-  assign tail2_next = stage2_tail2_base + SUM_W'(stage2_tail2_value);
+  assign tail1_next = stage2_long_base + SUM_W'(stage2_value) -
+      (stage2_first ? '0 : tail1_sum_q[stage2_odd]);
+  assign tail2_next = stage2_long_base + SUM_W'(stage2_value) -
+      (stage2_first ? '0 : tail2_sum_q[stage2_odd]);
   assign rise_next = stage2_rise_base + RISE_W'(stage2_rise && found_ten && !found_ninety);
 
   assign finish = stage2_valid && stage2_last;
@@ -576,22 +643,31 @@ module cm_feat
     end
   end
 
+  // The crossing values are read in the request cycle, because the next gate
+  // of the channel writes them at the end of that cycle at the earliest. Its
+  // start replaces the level in the cycle before, so the level is registered.
+  // Both registers are read only in the cycle after a finish and load at
+  // every edge.
+  logic               cfd_odd_q;
+  logic [LEVEL_W-1:0] cfd_level_q;
+
   always_ff @(posedge clk_i) begin
-    if (token_q[0].valid) begin
-      cfd_request_q.odd   <= done_odd;
-      cfd_request_q.below <= cross_below_q[done_odd];
-      cfd_request_q.above <= cross_above_q[done_odd];
-      cfd_request_q.level <= active[done_odd].level;
-    end
+    cfd_odd_q   <= done_odd;
+    cfd_level_q <= active[done_odd].level;
   end
+
+  assign cfd_request_q.odd = cfd_odd_q;
+  assign cfd_request_q.below = cross_below_q[cfd_odd_q];
+  assign cfd_request_q.above = cross_above_q[cfd_odd_q];
+  assign cfd_request_q.level = cfd_level_q;
 
   assign feat_time_cfd_o = cfd_request_q;
 
   // ==========================================================================
-  // Energy: shift and clamp, then offset and saturate
+  // Energy: shift and clamp, then offset and saturate into the record
   // ==========================================================================
   logic                        shift_odd;
-  logic                        offset_odd;
+  logic                        record_odd;
   logic signed [PRODUCT_W-1:0] product;
   logic signed [PRODUCT_W-1:0] product_shifted;
   logic signed [  CLAMP_W-1:0] clamped;
@@ -599,7 +675,7 @@ module cm_feat
   feature_t                    energy;
 
   assign shift_odd       = token_q[STAGE_SHIFT].odd;
-  assign offset_odd      = token_q[STAGE_OFFSET].odd;
+  assign record_odd      = token_q[STAGE_OUTPUT].odd;
   assign product         = {product_high_q[shift_odd], product_low_q[shift_odd]};
   assign product_shifted = product >>> regs_feat_channel_i[shift_odd].energy_shift;
 
@@ -618,7 +694,7 @@ module cm_feat
   end
 
   assign energy = saturate(
-      ENERGY_SUM_W'(clamped_q) + ENERGY_SUM_W'(regs_feat_channel_i[offset_odd].energy_offset)
+      ENERGY_SUM_W'(clamped_q) + ENERGY_SUM_W'(regs_feat_channel_i[record_odd].energy_offset)
   );
 
   // ==========================================================================
@@ -626,26 +702,24 @@ module cm_feat
   // ==========================================================================
   // A channel's next pulse finishes at least 20 cycles after this one, and
   // its first write here comes after this record has been presented.
-  logic [1:0][NUM_FEATURES-1:0][FEATURE_W-1:0] hold_features_q;
-  logic [1:0][     STAMP_W-1:0]                hold_stamp_q;
-  logic [1:0][    SAMPLE_W-1:0]                hold_baseline_q;
-  logic [1:0][       SEQ_W-1:0]                hold_seq_q;
-  logic [1:0][    TS_LOW_W-1:0]                hold_ts_low_q;
-  logic [1:0][   TS_HIGH_W-1:0]                hold_ts_high_q;
-  logic [1:0]                                  hold_increment_q;
-  logic [1:0]                                  hold_decrement_q;
-  logic [1:0][      FRAC_W-1:0]                hold_fraction_q;
+  logic [1:0][  FEAT_RISE:0][FEATURE_W-1:0] hold_features_q;
+  logic [1:0][FEATURE_W-1:0]                hold_flags_q;
+  logic [1:0]                               hold_stamp_low_q;
+  logic [1:0][ SAMPLE_W-1:0]                hold_baseline_q;
+  logic [1:0][ TS_LOW_W-1:0]                hold_ts_low_q;
+  logic [1:0][TS_HIGH_W-1:0]                hold_ts_high_q;
+  logic [1:0]                               hold_increment_q;
+  logic [1:0]                               hold_decrement_q;
+  logic [1:0][   FRAC_W-1:0]                hold_fraction_q;
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_hold
     logic finish_here;
     logic carry_here;
     logic fraction_here;
-    logic energy_here;
 
     assign finish_here   = token_q[0].valid && (done_odd == ch[0]);
     assign carry_here    = token_q[1].valid && (token_q[1].odd == ch[0]);
     assign fraction_here = time_feat_cfd_i.valid && (time_feat_cfd_i.odd == ch[0]);
-    assign energy_here   = token_q[STAGE_OFFSET].valid && (offset_odd == ch[0]);
 
     assign hold_long[ch] = hold_features_q[ch][FEAT_LONG];
 
@@ -657,10 +731,9 @@ module cm_feat
         hold_features_q[ch][FEAT_TAIL2] <= tail2_done;
         hold_features_q[ch][FEAT_PEAK]  <= FEATURE_W'(active[ch].peak);
         hold_features_q[ch][FEAT_RISE]  <= FEATURE_W'(rise_q[ch]);
-        hold_features_q[ch][FEAT_FLAGS] <= flags_done;
-        hold_stamp_q[ch]                <= active[ch].stamp;
+        hold_flags_q[ch]                <= flags_done;
+        hold_stamp_low_q[ch]            <= active[ch].stamp_low;
         hold_baseline_q[ch]             <= active[ch].baseline;
-        hold_seq_q[ch]                  <= active[ch].seq;
         hold_ts_low_q[ch]               <= ts_low_sum[TS_LOW_W-1:0];
         hold_ts_high_q[ch]              <= active[ch].timestamp[TS_W-1:TS_LOW_W];
         hold_increment_q[ch]            <= ts_increment;
@@ -675,30 +748,41 @@ module cm_feat
       end else if (fraction_here) begin
         hold_fraction_q[ch] <= time_feat_cfd_i.fraction;
       end
-
-      if (energy_here) begin
-        hold_features_q[ch][FEAT_ENERGY] <= energy;
-      end
     end
   end
 
   // ==========================================================================
   // Record
   // ==========================================================================
-  logic record_odd;
+  logic               stamp_odd;
+  logic [ GATE_W-1:0] stamp_gates;
+  logic [STAMP_W-1:0] stamp_base;
+  logic [STAMP_W-1:0] record_stamp_q;
 
-  assign record_odd = token_q[STAGE_OUTPUT].odd;
+  // Stamp of the record: the port edge at an age of one, less one more where
+  // the low bit shows an age of two
+  assign stamp_odd = token_q[STAGE_OUTPUT-1].odd;
+  assign stamp_gates = regs_feat_channel_i[stamp_odd].long_len -
+      GATE_W'(regs_feat_channel_i[stamp_odd].pre_trigger);
+  assign stamp_base = time_feat_cycle_i - (STAMP_W'(stamp_gates) <<< 1) - STAMP_W'(STAMP_BACK);
+
+  // Read only with the record, so it loads at every edge
+  always_ff @(posedge clk_i) begin
+    record_stamp_q <= stamp_base - STAMP_W'(stamp_base[0] ^ hold_stamp_low_q[stamp_odd]);
+  end
 
   always_comb begin
     feat_arb_record_o.valid = token_q[STAGE_OUTPUT].valid;
     feat_arb_record_o.pulse.channel = CHANNEL_W'(2 * PAIR) + CHANNEL_W'(record_odd);
-    feat_arb_record_o.pulse.features = hold_features_q[record_odd];
-    feat_arb_record_o.pulse.stamp = hold_stamp_q[record_odd];
+    feat_arb_record_o.pulse.features[FEAT_RISE:0] = hold_features_q[record_odd];
+    feat_arb_record_o.pulse.features[FEAT_ENERGY] = energy;
+    feat_arb_record_o.pulse.features[FEAT_FLAGS] = hold_flags_q[record_odd];
+    feat_arb_record_o.pulse.stamp = record_stamp_q;
     feat_arb_record_o.pulse.time_stamp = {
       hold_ts_high_q[record_odd], hold_ts_low_q[record_odd], hold_fraction_q[record_odd]
     };
     feat_arb_record_o.pulse.baseline = hold_baseline_q[record_odd];
-    feat_arb_record_o.pulse.seq = hold_seq_q[record_odd];
+    feat_arb_record_o.pulse.seq = next_seq_q[record_odd];
   end
 
   // ==========================================================================
@@ -720,6 +804,12 @@ module cm_feat
   // ==========================================================================
   // Unused configuration
   // ==========================================================================
+  logic unused_trigger;
+  assign unused_trigger = ^{
+    front_feat_trigger_i.gate_start[SAMPLE_INDEX_W-1:START_W],
+    front_feat_trigger_i.stamp[STAMP_W-1:1]
+  };
+
   logic unused_cfg;
   assign unused_cfg = ^{
     regs_feat_channel_i[0].enable,

@@ -194,6 +194,7 @@ module cm_top
         .regs_feat_channel_i  (regs_all_channel[2*p+1:2*p]),
         .feat_time_cfd_o      (feat_time_cfd[p]),
         .time_feat_cfd_i      (time_feat_cfd[p]),
+        .time_feat_cycle_i    (time_all_cycle),
         .feat_arb_record_o    (feat_arb_record[p]),
         .feat_regs_busy_o     (feat_regs_busy[p])
     );

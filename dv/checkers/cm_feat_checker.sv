@@ -20,6 +20,7 @@ module cm_feat_checker
     input logic            [       1:0][7:0] context_count_i,
     input logic            [       1:0][7:0] pileup_count_i,
     input logic            [       1:0]      active_i,
+    input logic            [       1:0]      push_i,
     input logic            [       1:0]      live_i,
     input logic            [       1:0]      gate_match_i,
     input logic            [       1:0]      start_i,
@@ -135,6 +136,62 @@ module cm_feat_checker
   end
 
   // ==========================================================================
+  // Stamps and sequence numbers
+  // ==========================================================================
+  // The record rebuilds both, so a shadow queue of each channel keeps the
+  // trigger's own values in trigger order
+  localparam int unsigned SHADOW_DEPTH = 16;
+
+  logic [1:0] record_here;
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_shadow
+    logic [SHADOW_DEPTH-1:0][STAMP_W-1:0] stamp_q;
+    logic [SHADOW_DEPTH-1:0][  SEQ_W-1:0] seq_q;
+    logic [             4:0]              count_q;
+
+    assign record_here[ch] = feat_arb_record_o.valid && feat_arb_record_o.pulse.channel[0] == ch[0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else begin
+        if (record_here[ch]) begin
+          for (int unsigned entry = 0; entry < SHADOW_DEPTH - 1; entry++) begin
+            stamp_q[entry] <= stamp_q[entry+1];
+            seq_q[entry]   <= seq_q[entry+1];
+          end
+        end
+        if (push_i[ch]) begin
+          stamp_q[count_q-5'(record_here[ch])] <= front_feat_trigger_i.stamp;
+          seq_q[count_q-5'(record_here[ch])]   <= front_feat_trigger_i.seq;
+        end
+        count_q <= count_q + 5'(push_i[ch]) - 5'(record_here[ch]);
+      end
+    end
+
+    assert_shadow_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q < 5'(SHADOW_DEPTH));
+
+    assert_record_has_trigger :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) record_here[ch] |-> count_q != '0);
+
+    assert_record_stamp :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_here[ch] |-> feat_arb_record_o.pulse.stamp == stamp_q[0])
+    else $error("record stamp %0d, trigger stamp %0d", feat_arb_record_o.pulse.stamp, stamp_q[0]);
+
+    assert_record_seq :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_here[ch] |-> feat_arb_record_o.pulse.seq == seq_q[0]);
+
+    // The record numbers follow each other within the pulses of a channel
+    assert_seq_consecutive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i[ch] && count_q > 5'(record_here[ch]) |->
+        front_feat_trigger_i.seq == seq_q[0] + SEQ_W'(count_q));
+  end
+
+  // ==========================================================================
   // Record timing
   // ==========================================================================
   assert_record_latency :
@@ -195,10 +252,11 @@ bind cm_feat cm_feat_checker #(
     .context_count_i({8'(context_count[1]), 8'(context_count[0])}),
     .pileup_count_i({8'(pileup_count[1]), 8'(pileup_count[0])}),
     .active_i(active_q),
+    .push_i({g_channel[1].trigger_push, g_channel[0].trigger_push}),
     .live_i({g_channel[1].live, g_channel[0].live}),
     .gate_match_i({
-      context_count[1] != '0 && readback_q.index == head[1].gate_start,
-      context_count[0] != '0 && readback_q.index == head[0].gate_start
+      context_count[1] != '0 && readback_q.index[START_W-1:0] == head[1].gate_start,
+      context_count[0] != '0 && readback_q.index[START_W-1:0] == head[0].gate_start
     }),
     .start_i(start),
     .in_gate_i(in_gate),

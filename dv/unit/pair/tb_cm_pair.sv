@@ -205,6 +205,7 @@ module tb_cm_pair;
       .regs_feat_channel_i  (channel_cfg[2*PAIR+1:2*PAIR]),
       .feat_time_cfd_o      (feat_time_cfd_pair),
       .time_feat_cfd_i      (time_feat_cfd[PAIR]),
+      .time_feat_cycle_i    (time_cycle),
       .feat_arb_record_o    (record),
       .feat_regs_busy_o     (feat_busy)
   );
