@@ -163,9 +163,12 @@ module cm_arb
     end
   end
 
+  // A slot only ever holds its own channel's records, so the channel comes
+  // from the grant and the slots' channel bits are never read
   always_ff @(posedge clk_i) begin
     if (grant) begin
-      issue_pulse_q <= slot_pulse_q[decision_channel_q];
+      issue_pulse_q         <= slot_pulse_q[decision_channel_q];
+      issue_pulse_q.channel <= CHANNEL_W'(decision_channel_q);
     end
   end
 
