@@ -25,8 +25,9 @@ cm_adc        1      held sample, age and index per channel, pair registers
 cm_front      8      31-entry sample history, baseline, trigger and dead-time
                      state and pulse registers of two channels
 cm_wbuf       8      two 256 x 64 sample RAMs and two fill counts
-cm_feat       8      four trigger contexts and eight pile-up results per
-                     channel, gate sums, token pipeline, result holding
+cm_feat       8      four trigger contexts, eight pile-up results and the next
+                     sequence number per channel, gate sums, token pipeline,
+                     result holding
 cm_arb        1      16 holding slots and the issue register
 cm_tree       1      six levels (cm_tree_level) with node RAMs, leaf-pair RAM,
                      32-entry record memory, leaf sum
@@ -139,22 +140,43 @@ cm_feat keeps four pending trigger contexts per channel. At T = 1 the dead
 time can be as short as 10 samples, so four triggers of one channel can wait
 inside the 40-sample readback delay while a fifth pulse is in its gate. The
 contexts and the eight pile-up results per channel shift toward entry 0 at
-each pop, so the head is always a register. A pulse starts when the readback
-stream presents index == gate_start for its channel.
+each pop, so the head is always a register. A context holds the timestamp,
+baseline and peak of its trigger, the low six bits of gate_start and bit 0 of
+the stamp. A waiting gate start is less than 40 samples ahead of the readback,
+so a pulse starts when the readback stream presents an index whose low six
+bits equal the head's gate_start for its channel.
+
+The stamp and the sequence number are not queued. The record is held
+F(ch) = 2 (LONG - PRE) + FEATURE_BASE edges after the trigger slot edge, so
+the stamp is rebuilt from the cycle counter (time_feat_cycle_i) as
+t_h - F(ch) - 1, less one more where bit 0 shows a port age of two. The
+triggers of a channel are numbered one after another, so each channel keeps
+the sequence number of its next record. A trigger that finds no earlier pulse
+of its channel before its record loads the number, and every record counts
+it up.
 
 After a register on the readback stream, stage 1 finds the gate position,
-subtracts the baseline and registers each sum's starting value (zero at the
-gate start, else the channel's running sum) with the gated sample and the
-time offset of a crossing. Stage 2 is then one 23-bit add per sum, and it
-tracks the rise and the CFD crossing. A channel's samples are two cycles
-apart, so its sums are written back before its next stage 1 reads them. The finish stage, three cycles after the readback
-presented the last long-gate sample, shifts and saturates the sums, forms the
-48-bit time base in two halves and sends the CFD request. The energy
-multiplier then takes one gain bit per cycle for 16 cycles, followed by a
-shift and clamp and an offset and saturation. A token pipeline carries each
-pulse's channel to the record, whose time_stamp is {time base, q}. The two
-channels of a pair finish on different cycles, so one record output per pair
-is enough.
+subtracts the baseline and registers the long sum's starting value (zero at
+the gate start, else the channel's running sum) with the sample, the gate
+marks and the time offset of a crossing. Stage 2 is one 23-bit add for the
+long sum. The short sum takes the long sum at sample SHORT - 1. A tail
+register takes the long sum at the sample before its start, is cleared at
+the gate start for a tail starting at sample 0, and at the last sample takes
+the long sum less its own value. Stage 2 also tracks the rise, with 9 P
+formed from the peak, and the CFD crossing, whose lower sample is kept until
+the crossing is found. A channel's samples are two cycles apart, so its sums
+are written back before its next stage 1 reads them. The level product cf P
+is formed once per pair in stage 1 and stored at the gate start. The finish
+stage, three cycles after the readback presented the last long-gate sample,
+shifts and saturates the sums, forms the 48-bit time base in two halves and
+sends the CFD request, whose crossing samples are read from the channel's
+registers in the request cycle. The energy multiplier then takes one gain bit
+per cycle for 16 cycles. Its product stays in the channel's registers, so the
+shift and clamp run in the cycle before the record and the offset and
+saturation in the record cycle itself. A token pipeline carries each pulse's
+channel to the record, whose time_stamp is {time base, q}. The two channels
+of a pair finish on different cycles, so one record output per pair is
+enough.
 
 3.5 cm_time
 -----------
@@ -417,7 +439,8 @@ cm_adc_checker         slot pairing, sample ages, repeats and loss pulses
 cm_front_checker       trigger rules, seed, gate ends and trigger event bound,
                        dead-period losses, re-arm timeout
 cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
-cm_feat_checker        contexts, gate start, record latency, CFD round trip
+cm_feat_checker        contexts, gate start, record latency, CFD round trip,
+                       rebuilt stamps and sequence numbers against the triggers
 cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
 cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
 cm_tree_checker        decision order and depth, model access while idle
