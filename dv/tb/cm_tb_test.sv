@@ -645,6 +645,94 @@ module cm_tb_test
   endtask
 
   // ==========================================================================
+  // Gate edges and the deepest context queue
+  // ==========================================================================
+  // Pair 0 runs the shortest gates at T = 1 and L = LATENCY_MIN with
+  // triggers exactly DT samples apart on both channels, which fills the
+  // context queues. Every channel keeps LONG - PRE at 4, so DT is 10 on pair
+  // 0. Pair 1 takes gates whose sums and tails start or end at the first or
+  // the last gate sample.
+  task automatic gate_edges();
+    int unsigned dead[4];
+    int unsigned minimum;
+    int          deepest[2];
+    bit          watching;
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 0.0);
+    pg_set(-1, "tau_rise", 0.3);
+    pg_set(-1, "tau_fast", 1.2);
+    pg_set(-1, "slow_gamma", 0.0);
+    pg_set(-1, "slow_neutron", 0.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h000F);
+
+    // CH_GATE0 holds PRE, SHORT, LONG and PEAK_WINDOW, CH_GATE1 TAIL1, TAIL2,
+    // SUM_SHIFT and CFD_FRACTION
+    cm_tb.u_apb.write(ch_reg(0, CH_GATE0), 'h01040400);
+    cm_tb.u_apb.write(ch_reg(0, CH_GATE1), 'h80000100);
+    cm_tb.u_apb.write(ch_reg(1, CH_GATE0), 'h01010100);
+    cm_tb.u_apb.write(ch_reg(1, CH_GATE1), 'h80000000);
+    cm_tb.u_apb.write(ch_reg(2, CH_GATE0), 'h01141410);
+    cm_tb.u_apb.write(ch_reg(2, CH_GATE1), 'h80011013);
+    cm_tb.u_apb.write(ch_reg(3, CH_GATE0), 'h0410090C);
+    cm_tb.u_apb.write(ch_reg(3, CH_GATE1), 'h80020F01);
+    load_model("model_one_tree.apb");
+    wait_calc();
+    cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
+    cm_tb.u_apb.write(REG_LATENCY, minimum);
+    latency = int'(minimum);
+    wait_calc();
+    tb_note($sformatf("gate_edges: LATENCY %0d", latency));
+    for (int ch = 0; ch < 4; ch++) begin
+      cm_tb.u_apb.read_ok(ch_reg(ch, CH_DEAD_TIME_EFF), dead[ch]);
+      tb_note($sformatf("gate_edges: channel %0d DT %0d", ch, dead[ch]));
+    end
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 2);
+    start_run();
+    host_start(8000);
+    samples(80);
+
+    // Deepest context queue of pair 0
+    deepest  = '{0, 0};
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(posedge cm_tb.clk);
+        for (int ch = 0; ch < 2; ch++) begin
+          if (int'(cm_tb.u_dut.g_pair[0].u_feat.context_count[ch]) > deepest[ch]) begin
+            deepest[ch] = int'(cm_tb.u_dut.g_pair[0].u_feat.context_count[ch]);
+          end
+        end
+      end
+    join_none
+
+    for (int round = 0; round < 3; round++) begin
+      real offset;
+      offset = real'(prng_range(prng, 0, 99)) / 100.0;
+      for (int index = 0; index < 8; index++) begin
+        fire(0, 1.0 + index * real'(dead[0]), 2000.0, coin());
+        fire(1, 1.0 + offset + index * real'(dead[1]), 1500.0, coin());
+        fire(2, 1.0 + index * real'(dead[2]), amplitude(300, 6000), coin());
+        fire(3, 1.0 + offset + index * real'(dead[3]), amplitude(300, 6000), coin());
+      end
+      samples(8 * int'(dead[3]) + 300);
+    end
+    watching = 1'b0;
+
+    host_stop();
+    // At T = 1 records leave the engine faster than the event ring takes them
+    stop_run("gate_edges", 1'b1);
+    tb_note($sformatf("gate_edges: deepest context queues %0d and %0d", deepest[0], deepest[1]));
+    if (deepest[0] < 4 || deepest[1] < 4) begin
+      tb_error($sformatf("gate_edges: context queues reached only %0d and %0d", deepest[0],
+                         deepest[1]));
+    end
+  endtask
+
+  // ==========================================================================
   // Configuration refused while running
   // ==========================================================================
   task automatic reset_values();
@@ -1208,6 +1296,7 @@ module cm_tb_test
       "sync_in_flight": sync_in_flight();
       "same_cycle_release": same_cycle_release();
       "corner_pulses": corner_pulses();
+      "gate_edges": gate_edges();
       "config_while_running": config_while_running();
       "ring_full": ring_full();
       "ring_error": ring_error();
