@@ -299,6 +299,23 @@ module cm_tb;
     end
   end
 
+  // Deepest feature context queue of pair 0, read by gate_edges. The probe
+  // sits here because Verilator cannot order a reference into the design
+  // from the test module.
+  int feat_context_deepest[2];
+
+  initial begin
+    feat_context_deepest = '{0, 0};
+    forever begin
+      @(posedge clk);
+      for (int ch = 0; ch < 2; ch++) begin
+        if (int'(u_dut.g_pair[0].u_feat.context_count[ch]) > feat_context_deepest[ch]) begin
+          feat_context_deepest[ch] = int'(u_dut.g_pair[0].u_feat.context_count[ch]);
+        end
+      end
+    end
+  end
+
   // rst_ni starts high and falls before the first edge, so that a reset
   // asserted at time 0 is seen as an edge from a random start state too
   initial begin

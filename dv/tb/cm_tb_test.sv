@@ -656,7 +656,6 @@ module cm_tb_test
     int unsigned dead[4];
     int unsigned minimum;
     int          deepest[2];
-    bit          watching;
     boot();
     generator_defaults();
     pg_set(-1, "noise_rms", 0.0);
@@ -695,20 +694,6 @@ module cm_tb_test
     host_start(8000);
     samples(80);
 
-    // Deepest context queue of pair 0
-    deepest  = '{0, 0};
-    watching = 1'b1;
-    fork
-      while (watching) begin
-        @(posedge cm_tb.clk);
-        for (int ch = 0; ch < 2; ch++) begin
-          if (int'(cm_tb.u_dut.g_pair[0].u_feat.context_count[ch]) > deepest[ch]) begin
-            deepest[ch] = int'(cm_tb.u_dut.g_pair[0].u_feat.context_count[ch]);
-          end
-        end
-      end
-    join_none
-
     for (int round = 0; round < 3; round++) begin
       real offset;
       offset = real'(prng_range(prng, 0, 99)) / 100.0;
@@ -720,9 +705,8 @@ module cm_tb_test
       end
       samples(8 * int'(dead[3]) + 300);
     end
-    watching = 1'b0;
-
     host_stop();
+    deepest = cm_tb.feat_context_deepest;
     // At T = 1 records leave the engine faster than the event ring takes them
     stop_run("gate_edges", 1'b1);
     tb_note($sformatf("gate_edges: deepest context queues %0d and %0d", deepest[0], deepest[1]));
