@@ -2,12 +2,20 @@
 # ============================================================================
 # train_model.py : boosted-tree training on generated pulses
 # ============================================================================
-"""Train a depth-6 logistic boosted-tree model on generated pulses.
+"""Train a depth-6 logistic boosted-tree model on generated pulses in float64.
 
 Pulses come from the C pulse generator (pg_dump) and their features from the
 reference model's own front end (cm_feature_dump), so that the training
-features are bit-exact block features. The quantized model is written as APB
-writes and the float model as JSON.
+features are bit-exact block features. Node thresholds, ratio thresholds,
+leaves, the base score and the score threshold are real numbers, written as
+JSON. quantize_model.py turns that model into the block's APB writes.
+
+A threshold node goes right when f_i >= t. A ratio node goes right when
+f_i >= r f_j, which is f_i / f_j >= r for a positive f_j. That product form is
+the one the block evaluates (f_i 2^k against f_j c), so for a negative f_j the
+node goes right when f_i / f_j <= r, and for f_j = 0 when f_i >= 0. Training
+and the float evaluation both use it. Ratio thresholds are kept in the range
+0 to 4095 that an unsigned 12-bit c and a shift k of 0 to 15 can reach.
 """
 
 import argparse
@@ -22,8 +30,7 @@ ROOT = Path(__file__).resolve().parents[2]
 FEATURE_MIN = -(1 << 20)
 FEATURE_MAX = (1 << 20) - 1
 RATIO_PAIRS = ((2, 1), (3, 1), (0, 1))
-RATIO_SHIFT = 12
-LEAF_SCALE = 4096
+RATIO_MAX = 4095.0
 DEPTH = 6
 
 
@@ -86,8 +93,7 @@ def always_right_node():
 
 def branch(node, features):
     if node["type"] == "ratio":
-        left = features[:, node["i"]] * (1 << node["k"])
-        return left >= features[:, node["j"]] * node["c"]
+        return features[:, node["i"]] >= node["ratio"] * features[:, node["j"]]
     return features[:, node["feature"]] >= node["threshold"]
 
 
@@ -111,7 +117,7 @@ def best_split(features, grad, hess, allow_ratio, lam, min_hess):
         sorted_column = column[order]
         g_cum = np.concatenate(([0.0], np.cumsum(grad[order])))
         h_cum = np.concatenate(([0.0], np.cumsum(hess[order])))
-        candidates = np.unique(np.percentile(column, np.linspace(2, 98, 40)).round().astype(np.int64))
+        candidates = np.unique(np.percentile(column, np.linspace(2, 98, 40)))
         candidates = candidates[candidates > sorted_column[0]]
         if len(candidates) == 0:
             continue
@@ -120,7 +126,7 @@ def best_split(features, grad, hess, allow_ratio, lam, min_hess):
         pick = int(np.argmax(gain))
         if gain[pick] > best_gain:
             best_gain = gain[pick]
-            best = {"type": "threshold", "feature": feature, "threshold": int(candidates[pick])}
+            best = {"type": "threshold", "feature": feature, "threshold": float(candidates[pick])}
 
     # Ratio nodes, tail or short against long, at the upper levels only
     if allow_ratio:
@@ -128,16 +134,14 @@ def best_split(features, grad, hess, allow_ratio, lam, min_hess):
             positive = features[:, j] > 0
             if positive.sum() < 2:
                 continue
-            ratio = features[positive, i] * float(1 << RATIO_SHIFT) / features[positive, j]
-            constants = np.unique(np.clip(np.percentile(ratio, np.linspace(2, 98, 40)).round(), 0, 4095))
-            left = features[:, i][None, :] * (1 << RATIO_SHIFT)
-            right = features[:, j][None, :] * constants.astype(np.int64)[:, None]
-            goes_right = left >= right
+            ratio = features[positive, i] / features[positive, j]
+            candidates = np.unique(np.clip(np.percentile(ratio, np.linspace(2, 98, 40)), 0.0, RATIO_MAX))
+            goes_right = features[:, i][None, :] >= candidates[:, None] * features[:, j][None, :]
             gain = gain_of(goes_right @ grad, goes_right @ hess, g_total, h_total, lam, min_hess)
             pick = int(np.argmax(gain))
             if gain[pick] > best_gain:
                 best_gain = gain[pick]
-                best = {"type": "ratio", "i": i, "j": j, "k": RATIO_SHIFT, "c": int(constants[pick])}
+                best = {"type": "ratio", "i": i, "j": j, "ratio": float(candidates[pick])}
     return best
 
 
@@ -171,8 +175,8 @@ def fit(features, labels, trees, rate, lam, min_hess):
     return base, model
 
 
-def evaluate(base, model, features, quantized):
-    score = np.full(len(features), round(base * LEAF_SCALE) if quantized else base, dtype=np.float64)
+def evaluate(base, model, features):
+    score = np.full(len(features), base, dtype=np.float64)
     for tree in model:
         path = np.zeros(len(features), dtype=np.int64)
         for level in range(DEPTH):
@@ -182,50 +186,17 @@ def evaluate(base, model, features, quantized):
                 node = tree["nodes"][(1 << level) - 1 + index]
                 bits[member] = branch(node, features[member])
             path = 2 * path + bits
-        leaves = tree["leaves"]
-        score += np.round(leaves * LEAF_SCALE)[path] if quantized else leaves[path]
+        score += tree["leaves"][path]
     return score
 
 
 # ============================================================================
 # Output
 # ============================================================================
-def node_word(node):
-    if node["type"] == "ratio":
-        return (1 << 24) | (node["i"] << 21) | (node["j"] << 18) | (node["k"] << 14) | (node["c"] << 2)
-    return (node["feature"] << 21) | (node["threshold"] & 0x1FFFFF)
-
-
-def write_apb(path, header, base, model, threshold):
-    lines = [f"# {header}"]
-    for tree, content in enumerate(model):
-        window = 0x8000 + 0x200 * tree
-        for index, node in enumerate(content["nodes"]):
-            lines.append(f"{window + 4 * index:04X} {node_word(node):08X}")
-        leaves = np.clip(np.round(content["leaves"] * LEAF_SCALE), -32768, 32767).astype(np.int64)
-        for pair in range(32):
-            word = (int(leaves[2 * pair]) & 0xFFFF) | ((int(leaves[2 * pair + 1]) & 0xFFFF) << 16)
-            lines.append(f"{window + 0x100 + 4 * pair:04X} {word:08X}")
-    lines.append(f"0018 {len(model):08X}")
-    lines.append(f"001C {int(np.clip(round(base * LEAF_SCALE), -32768, 32767)) & 0xFFFF:08X}")
-    for channel in range(16):
-        lines.append(f"{0x0428 + 0x40 * channel:04X} {round(threshold * LEAF_SCALE) & 0xFFFFFF:08X}")
-    Path(path).write_text("\n".join(lines) + "\n")
-
-
 def write_json(path, header, base, model, threshold):
-    trees = []
-    for content in model:
-        nodes = []
-        for node in content["nodes"]:
-            if node["type"] == "ratio":
-                nodes.append(dict(node))
-            else:
-                # Midway between integers, so the float and integer tests agree
-                nodes.append({"type": "threshold", "feature": node["feature"],
-                              "threshold": node["threshold"] - 0.5})
-        trees.append({"nodes": nodes, "leaves": [float(value) for value in content["leaves"]]})
-    body = {"scale": LEAF_SCALE, "base_score": base, "score_threshold": threshold, "trees": trees}
+    trees = [{"nodes": content["nodes"], "leaves": [float(value) for value in content["leaves"]]}
+             for content in model]
+    body = {"base_score": base, "score_threshold": threshold, "trees": trees}
     text = json.dumps(body, indent=1)
     Path(path).write_text('{"comment": ' + json.dumps(header) + ",\n" + text[1:].lstrip("\n") + "\n")
 
@@ -241,7 +212,6 @@ def main():
     parser.add_argument("--rate", type=float, default=200000.0)
     parser.add_argument("--learning-rate", type=float, default=0.3)
     parser.add_argument("--work", default="build/model_train")
-    parser.add_argument("--apb", default="dv/tests/cases/model_trained.apb")
     parser.add_argument("--json", default="dv/tests/cases/model_trained.json")
     args = parser.parse_args()
 
@@ -252,19 +222,16 @@ def main():
     print(f"{len(records)} records, {len(classes)} clean, {classes.mean():.3f} neutron",
           file=sys.stderr)
 
-    base, model = fit(features.astype(np.int64), classes, args.trees, args.learning_rate,
+    base, model = fit(features.astype(np.float64), classes, args.trees, args.learning_rate,
                       lam=1.0, min_hess=2.0)
     threshold = 0.0
-    float_class = evaluate(base, model, features, quantized=False) >= threshold
-    fixed_class = evaluate(base, model, features, quantized=True) >= round(threshold * LEAF_SCALE)
-    print(f"training accuracy {np.mean(float_class == classes):.4f}, "
-          f"float and fixed agree on {np.mean(float_class == fixed_class):.4f}", file=sys.stderr)
+    float_class = evaluate(base, model, features.astype(np.float64)) >= threshold
+    print(f"training accuracy {np.mean(float_class == classes):.4f}", file=sys.stderr)
     ratios = sum(node["type"] == "ratio" for tree in model for node in tree["nodes"])
     print(f"{ratios} ratio nodes in {len(model)} trees", file=sys.stderr)
 
     header = (f"generated by dv/scripts/train_model.py --seed {args.seed} --trees {args.trees} "
               f"--samples {args.samples} --rate {args.rate:g} --learning-rate {args.learning_rate:g}")
-    write_apb(ROOT / args.apb, header, base, model, threshold)
     write_json(ROOT / args.json, header, base, model, threshold)
 
 
