@@ -4,10 +4,13 @@
 # ============================================================================
 """Compare recorded decisions with a float64 NumPy evaluation of the model.
 
-The records file has one event a line: channel, class, score and features 0
-to 7 in decimal (further columns are ignored). Every miss is printed with its
-distance to the score threshold and to the nearest node threshold on the
-path taken. Agreement below 99.8% fails.
+The model is the unquantized float model of train_model.py, so a miss is a
+decision that quantization moved. The records file has one event a line:
+channel, class, score and features 0 to 7 in decimal (further columns are
+ignored). Every miss is printed with its distance to the score threshold and
+to the nearest node threshold on the float path. A threshold node's distance
+is |f_i - t| and a ratio node's |f_i - r f_j|, both in feature units.
+Agreement below 99.8% fails.
 """
 
 import argparse
@@ -35,19 +38,20 @@ def load_records(path):
 
 def node_test(node, features):
     """Branch bits and distances to the node's boundary."""
+    value = features[:, node["i"] if node["type"] == "ratio" else node["feature"]].astype(np.float64)
     if node["type"] == "ratio":
-        left = features[:, node["i"]].astype(np.float64) * 2.0 ** node["k"]
-        right = features[:, node["j"]].astype(np.float64) * node["c"]
-        return left >= right, np.abs(left - right) / 2.0 ** node["k"]
-    value = features[:, node["feature"]].astype(np.float64)
-    return value >= node["threshold"], np.abs(value - node["threshold"])
+        bound = float(node["ratio"]) * features[:, node["j"]].astype(np.float64)
+    else:
+        bound = np.full(len(features), float(node["threshold"]))
+    return value >= bound, np.abs(value - bound)
 
 
 def evaluate(model, features):
     count = len(features)
     score = np.full(count, float(model["base_score"]))
     nearest = np.full(count, np.inf)
-    for tree in model["trees"]:
+    where = np.zeros((count, 2), dtype=np.int64)
+    for number, tree in enumerate(model["trees"]):
         path = np.zeros(count, dtype=np.int64)
         for level in range(DEPTH):
             bits = np.zeros(count, dtype=np.int64)
@@ -58,10 +62,13 @@ def evaluate(model, features):
                 node = tree["nodes"][(1 << level) - 1 + index]
                 taken, distance = node_test(node, features[member])
                 bits[member] = taken
-                nearest[member] = np.minimum(nearest[member], distance)
+                closer = np.zeros(count, dtype=bool)
+                closer[member] = distance < nearest[member]
+                nearest[closer] = distance[closer[member]]
+                where[closer] = (number, (1 << level) - 1 + index)
             path = 2 * path + bits
         score += np.asarray(tree["leaves"], dtype=np.float64)[path]
-    return score, nearest
+    return score, nearest, where
 
 
 def main():
@@ -81,18 +88,21 @@ def main():
         return 1
 
     classes = records[:, 1]
+    scores = (records[:, 2] + (1 << 23)) % (1 << 24) - (1 << 23)
     features = records[:, 3:11]
-    score, nearest = evaluate(model, features)
+    score, nearest, where = evaluate(model, features)
     threshold = float(model["score_threshold"])
     flags = features[:, 7]
     expected = np.where(flags & 1, 3, np.where(flags & 2, 2, (score >= threshold).astype(np.int64)))
 
     misses = np.nonzero(expected != classes)[0]
     for index in misses:
+        tree, position = where[index]
+        kind = model["trees"][tree]["nodes"][position]["type"]
         print(f"miss: event {index} channel {records[index, 0]} class {classes[index]} "
-              f"float class {expected[index]} score {records[index, 2]} float score {score[index]:.6f} "
+              f"float class {expected[index]} score {scores[index]} float score {score[index]:.6f} "
               f"score threshold distance {abs(score[index] - threshold):.6f} "
-              f"node threshold distance {nearest[index]:.3f}")
+              f"node threshold distance {nearest[index]:.3f} (tree {tree} node {position} {kind})")
     agreement = 100.0 * (len(records) - len(misses)) / len(records)
     print(f"{len(records)} events, {len(misses)} misses, agreement {agreement:.3f}%")
     return 0 if agreement >= AGREEMENT_MIN else 1
