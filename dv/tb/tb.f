@@ -11,6 +11,7 @@ dv/tb/cm_tb_axi_mem.sv
 dv/tb/cm_tb_strobes.sv
 dv/tb/cm_tb_ring.sv
 dv/tb/cm_tb_test.sv
+dv/tb/cm_tb_cover.sv
 dv/tb/cm_tb.sv
 dv/model/cm_model.c
 dv/model/cm_model_front.c

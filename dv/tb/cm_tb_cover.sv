@@ -1,0 +1,257 @@
+// ============================================================================
+// cm_tb_cover.sv : test plan cover points at the block's ports
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module cm_tb_cover
+  import cm_pkg::*;
+  import cm_tb_pkg::*;
+();
+
+  localparam int     RING_COUNT = 2;
+  localparam longint BEAT_BYTES = longint'(AXI_DATA_W) / 8;
+
+  // Drop and loss counters, in the order of the drop bins below
+  localparam int DROP_FAB_EVENT  = 0;
+  localparam int DROP_FAB_WAVE   = 1;
+  localparam int DROP_FAB_HIST   = 2;
+  localparam int DROP_HIST       = 3;
+  localparam int DROP_RING_EVENT = 4;
+  localparam int DROP_RING_WAVE  = 5;
+  localparam int DROP_LATE       = 6;
+  localparam int DROP_LOSS       = 7;
+  localparam int DROP_NONE       = -1;
+
+  // ==========================================================================
+  // Cover groups
+  // ==========================================================================
+  covergroup cg_class with function sample (int unsigned channel, int unsigned kind);
+    cp_channel: coverpoint channel {bins channel[] = {[0 : 15]};}
+    cp_class: coverpoint kind {
+      bins gamma     = {CLASS_GAMMA};
+      bins neutron   = {CLASS_NEUTRON};
+      bins pileup    = {CLASS_PILEUP};
+      bins saturated = {CLASS_SATURATED};
+    }
+    class_on_channel: cross cp_channel, cp_class;
+  endgroup
+
+  covergroup cg_release with function sample (int unsigned channels);
+    cp_channels: coverpoint channels {
+      bins one     = {1};
+      bins two     = {2};
+      bins several = {[3 : 15]};
+      bins all     = {16};
+    }
+  endgroup
+
+  covergroup cg_node with function sample (bit ratio);
+    cp_type: coverpoint ratio {
+      bins threshold = {1'b0};
+      bins ratio     = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_ratio with function sample (int unsigned shift, int unsigned constant);
+    cp_shift: coverpoint shift {bins k[] = {[0 : 15]};}
+    cp_constant: coverpoint constant {
+      bins zero = {0};
+      bins full = {4095};
+    }
+  endgroup
+
+  covergroup cg_trees with function sample (int unsigned trees);
+    cp_trees: coverpoint trees {
+      bins t1  = {1};
+      bins t2  = {2};
+      bins t3  = {3};
+      bins t32 = {32};
+      bins t64 = {64};
+    }
+  endgroup
+
+  covergroup cg_ring_wrap with function sample (int unsigned ring);
+    cp_ring: coverpoint ring {
+      bins event_ring = {0};
+      bins wave_ring  = {1};
+    }
+  endgroup
+
+  covergroup cg_drops with function sample (int counter);
+    cp_counter: coverpoint counter {
+      bins fab_drop_event   = {DROP_FAB_EVENT};
+      bins fab_drop_wave    = {DROP_FAB_WAVE};
+      bins fab_drop_hist    = {DROP_FAB_HIST};
+      bins hist_drops       = {DROP_HIST};
+      bins event_ring_drops = {DROP_RING_EVENT};
+      bins wave_ring_drops  = {DROP_RING_WAVE};
+      bins late_count       = {DROP_LATE};
+      bins ch_losses        = {DROP_LOSS};
+    }
+  endgroup
+
+  covergroup cg_irq with function sample (int unsigned cause);
+    cp_cause: coverpoint cause {
+      bins cfg_error       = {IRQ_CFG_ERROR};
+      bins overrun         = {IRQ_OVERRUN};
+      bins underrun        = {IRQ_UNDERRUN};
+      bins late            = {IRQ_LATE};
+      bins event_watermark = {IRQ_EVENT_WATERMARK};
+      bins event_error     = {IRQ_EVENT_ERROR};
+      bins event_drop      = {IRQ_EVENT_DROP};
+      bins wave_watermark  = {7};
+      bins wave_error      = {8};
+      bins wave_drop       = {9};
+      bins fab_drop        = {IRQ_FAB_DROP};
+      bins hist_drop       = {11};
+      bins loss            = {IRQ_LOSS};
+    }
+  endgroup
+
+  // 1: a record time within 2^40 cycles below the wrap, 2: a record time
+  // within 2^40 cycles past it, after a time below it in the same run
+  covergroup cg_timestamp with function sample (int unsigned region);
+    cp_region: coverpoint region {
+      bins below_wrap = {1};
+      bins past_wrap  = {2};
+    }
+  endgroup
+
+  cg_class     u_class = new;
+  cg_release   u_release = new;
+  cg_node      u_node = new;
+  cg_ratio     u_ratio = new;
+  cg_trees     u_trees = new;
+  cg_ring_wrap u_ring_wrap = new;
+  cg_drops     u_drops = new;
+  cg_irq       u_irq = new;
+  cg_timestamp u_timestamp = new;
+
+  // ==========================================================================
+  // Decision strobes
+  // ==========================================================================
+  always @(posedge cm_tb.clk) begin
+    int unsigned channels;
+    channels = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (cm_tb.decision_gamma[ch] === 1'b1) u_class.sample(ch, int'(CLASS_GAMMA));
+      if (cm_tb.decision_neutron[ch] === 1'b1) u_class.sample(ch, int'(CLASS_NEUTRON));
+      if (cm_tb.decision_pileup[ch] === 1'b1) u_class.sample(ch, int'(CLASS_PILEUP));
+      if (cm_tb.decision_saturated[ch] === 1'b1) u_class.sample(ch, int'(CLASS_SATURATED));
+      if ((cm_tb.decision_gamma[ch] | cm_tb.decision_neutron[ch] | cm_tb.decision_pileup[ch] |
+           cm_tb.decision_saturated[ch]) === 1'b1) begin
+        channels++;
+      end
+    end
+    if (channels != 0) u_release.sample(channels);
+  end
+
+  // ==========================================================================
+  // APB transfers
+  // ==========================================================================
+  int unsigned trees;
+  int unsigned ring_base[RING_COUNT];
+  int unsigned ring_size[RING_COUNT];
+
+  function automatic int drop_counter(int unsigned addr);
+    case (addr)
+      REG_FAB_DROP_EVENT:      return DROP_FAB_EVENT;
+      REG_FAB_DROP_WAVE:       return DROP_FAB_WAVE;
+      REG_FAB_DROP_HIST:       return DROP_FAB_HIST;
+      REG_HIST_DROPS:          return DROP_HIST;
+      RING_EVENT + RING_DROPS: return DROP_RING_EVENT;
+      RING_WAVE + RING_DROPS:  return DROP_RING_WAVE;
+      REG_LATE_COUNT:          return DROP_LATE;
+      default: begin
+        if (addr >= CH_BASE && addr < CH_BASE + NUM_CHANNELS * CH_STRIDE &&
+            (addr - CH_BASE) % CH_STRIDE == CH_LOSSES) begin
+          return DROP_LOSS;
+        end
+        return DROP_NONE;
+      end
+    endcase
+  endfunction
+
+  // Model window writes are node words below the leaf offset of each tree
+  function automatic void sample_write(int unsigned addr, logic [APB_DATA_W-1:0] data);
+    if (addr >= MODEL_WINDOW && (addr - MODEL_WINDOW) % MODEL_TREE_STRIDE < MODEL_LEAF_OFFSET) begin
+      u_node.sample(data[24]);
+      if (data[24]) u_ratio.sample(int'(data[17:14]), int'(data[13:2]));
+    end
+    if (addr == REG_MODEL) trees = int'(data[6:0]);
+    if (addr == REG_CTRL && data[0]) u_trees.sample(trees);
+    for (int ring = 0; ring < RING_COUNT; ring++) begin
+      int unsigned offset;
+      offset = ring == 0 ? RING_EVENT : RING_WAVE;
+      if (addr == offset + RING_BASE) ring_base[ring] = {data[31:3], 3'b000};
+      if (addr == offset + RING_SIZE) ring_size[ring] = {data[31:3], 3'b000};
+    end
+  endfunction
+
+  function automatic void sample_read(int unsigned addr, logic [APB_DATA_W-1:0] data);
+    int counter;
+    counter = drop_counter(addr);
+    if (counter != DROP_NONE && data != 0) u_drops.sample(counter);
+    if (addr == REG_IRQ_STATUS) begin
+      for (int cause = 0; cause <= IRQ_LOSS; cause++) begin
+        if (data[cause]) u_irq.sample(cause);
+      end
+    end
+  endfunction
+
+  // A transfer completes at an edge with PSEL, PENABLE and PREADY high
+  always @(posedge cm_tb.clk or negedge cm_tb.rst_n) begin
+    if (cm_tb.rst_n !== 1'b1) begin
+      trees     = 1;
+      ring_base = '{default: 0};
+      ring_size = '{default: 0};
+    end else if (cm_tb.psel && cm_tb.penable && cm_tb.pready && cm_tb.pslverr === 1'b0) begin
+      if (cm_tb.pwrite) sample_write(int'(cm_tb.paddr), cm_tb.pwdata);
+      else sample_read(int'(cm_tb.paddr), cm_tb.prdata);
+    end
+  end
+
+  // ==========================================================================
+  // Ring wrap
+  // ==========================================================================
+  // A burst that ends at the ring end moves the write pointer back to the base
+  always @(posedge cm_tb.clk) begin
+    if (cm_tb.rst_n === 1'b1 && cm_tb.awvalid === 1'b1 && cm_tb.awready === 1'b1 &&
+        int'(cm_tb.awid) < RING_COUNT) begin
+      int     ring;
+      longint burst_end;
+      longint ring_end;
+      ring      = int'(cm_tb.awid);
+      burst_end = longint'(cm_tb.awaddr) + (longint'(cm_tb.awlen) + 1) * BEAT_BYTES;
+      ring_end  = longint'(ring_base[ring]) + longint'(ring_size[ring]);
+      if (ring_size[ring] != 0 && burst_end == ring_end) u_ring_wrap.sample(ring);
+    end
+  end
+
+  // ==========================================================================
+  // Timestamp wrap
+  // ==========================================================================
+  // Event records as the host has read them from ring memory
+  int unsigned entries_seen;
+  bit          below_seen;
+
+  always @(posedge cm_tb.clk) begin
+    if (cm_tb.u_ring.entries.size() < entries_seen) begin
+      entries_seen = 0;
+      below_seen   = 1'b0;
+    end
+    while (entries_seen < cm_tb.u_ring.entries.size()) begin
+      logic [47:0] time_base;
+      time_base = cm_tb.u_ring.entries[entries_seen][1][51:4];
+      if (time_base[47:40] == '1) begin
+        below_seen = 1'b1;
+        u_timestamp.sample(1);
+      end else if (time_base[47:40] == '0 && below_seen) begin
+        u_timestamp.sample(2);
+      end
+      entries_seen++;
+    end
+  end
+
+endmodule
