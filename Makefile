@@ -49,7 +49,7 @@ VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assig
 VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
 ifeq ($(COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user dv/tb/cm_tb_cover.vlt
 endif
 DPI_CFLAGS           ?= -O2
 TEST_FAIL_PATTERNS   ?= TEST FAILED|%Error|Assertion failed
@@ -71,7 +71,7 @@ include tools/tools.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: ci lint lint-sim lint-syn test elab synth formal pnr pnr-report equiv gate clean
+.PHONY: ci lint lint-sim lint-syn test elab synth formal coverage pnr pnr-report equiv gate clean
 
 ci: lint test elab
 
@@ -115,6 +115,26 @@ formal:
 	  if $(SBY) -f dv/formal/engine.sby -d $(BUILD)/formal/$$task $$task > $(BUILD)/formal/$$task.log 2>&1; \
 	  then echo "PASS  formal $$task"; else echo "FAIL  formal $$task"; status=1; fi; \
 	done; exit $$status
+
+# Line, branch and cover point coverage of every Verilator test of the list
+VERILATOR_COVERAGE ?= verilator_coverage
+COVER_BUILD        ?= $(BUILD)/coverage
+COVER_TESTS        ?= $(shell awk '$$2 == "verilator" {print $$1}' $(TEST_LIST))
+COVER_TARGET       ?= 90
+
+coverage:
+	mkdir -p $(COVER_BUILD)
+	status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" || status=1; \
+	files=""; for test in $(COVER_TESTS); do \
+	  file=$(COVER_BUILD)/test/$$test/coverage.dat; \
+	  if [ -s $$file ]; then files="$$files $$file"; else echo "coverage: no data from $$test"; status=1; fi; \
+	done; \
+	$(VERILATOR_COVERAGE) --write $(COVER_BUILD)/merged.dat $$files; \
+	$(VERILATOR_COVERAGE) --annotate $(COVER_BUILD)/annotated $(COVER_BUILD)/merged.dat > /dev/null; \
+	$(PYTHON) dv/scripts/coverage_report.py --data $(COVER_BUILD)/merged.dat --target $(COVER_TARGET) \
+	  --units $(SIM_LIST) $(UNIT_LIST) --exclusions dv/tb/cm_tb_cover.vlt | tee $(COVER_BUILD)/report.txt || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

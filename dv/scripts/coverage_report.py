@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage_report.py : RTL line, branch and cover point report
+# ============================================================================
+"""Report line and branch coverage per RTL unit and the test plan's cover points.
+
+The input is a coverage database merged by verilator_coverage. Points of every
+instance and every testbench are summed per source position, so a unit's
+figure says what was exercised in any of its instances.
+
+A line is a source line inside the span of a line or branch point, and it is
+hit when a point that spans it was hit. A branch is one outcome of a decision: an if or
+else arm, a case item, or a side of a conditional operator. Verilator records
+these as line points marked if, elsif, else or case, and as branch points.
+
+Only files under rtl/ are counted. The report fails when the database is
+missing or unreadable, when a unit of the unit list or a cover group has no
+point in it, when an exclusion has no reason, and when a figure is under the
+target or a cover point was missed.
+"""
+
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+BRANCH_MARKS = {"if", "elsif", "else", "case"}
+COVER_FILE = "dv/tb/cm_tb_cover.sv"
+COVER_GROUPS = ("cg_class", "cg_release", "cg_node", "cg_ratio", "cg_trees", "cg_ring_wrap",
+                "cg_drops", "cg_irq", "cg_timestamp")
+
+
+# ============================================================================
+# Database
+# ============================================================================
+def read_points(path):
+    """Coverage points as (fields, count)."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as file:
+        header = file.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            raise ValueError(f"{path}: not a coverage database")
+        for number, line in enumerate(file, 2):
+            line = line.rstrip("\n")
+            if not line:
+                continue
+            match = pattern.match(line)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def span_lines(text):
+    lines = set()
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def source_coverage(points):
+    """Per file: line counts and branch outcome counts, summed over instances."""
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: defaultdict(int))
+    for fields, count in points:
+        kind = fields.get("t")
+        name = fields.get("f", "")
+        if kind not in ("line", "branch"):
+            continue
+        position = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+        if kind == "branch" or fields.get("o") in BRANCH_MARKS:
+            branches[name][position] += count
+        for line in span_lines(fields["S"]) if fields.get("S") else ():
+            lines[name][line] = max(lines[name][line], count)
+    return lines, branches
+
+
+def relative(name, root):
+    path = Path(name)
+    if path.is_absolute():
+        try:
+            return str(path.resolve().relative_to(root))
+        except ValueError:
+            return name
+    return name
+
+
+# ============================================================================
+# Inputs
+# ============================================================================
+def unit_files(path):
+    files = []
+    for line in Path(path).read_text().splitlines():
+        word = line.split("//")[0].split("#")[0].strip()
+        if word.endswith(".sv"):
+            files.append(word)
+    return files
+
+
+def exclusions(path):
+    """coverage_off lines of a control file, each with the comment above it.
+
+    A comment line reading "holds: TEXT" names the text of the first excluded
+    line, so that an exclusion left behind by an edit of its file fails.
+    """
+    found, problems, reason, holds = [], [], "", None
+    syntax = re.compile(r'coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?\s*$')
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.strip()
+        if text.startswith("// holds:"):
+            holds = text.split(":", 1)[1].strip()
+            continue
+        if text.startswith("//"):
+            reason = (reason + " " + text.lstrip("/ ")).strip()
+            continue
+        if text.startswith("coverage_off"):
+            match = syntax.match(text)
+            if not reason:
+                problems.append(f"{path}:{number}: exclusion without a reason")
+            if not match:
+                problems.append(f"{path}:{number}: exclusion without -file and -lines")
+            else:
+                first = int(match.group(2))
+                last = int(match.group(3) or first)
+                found.append((match.group(1), first, last, holds, reason))
+        reason, holds = "", None
+    return found, problems
+
+
+def check_holds(exclusion, names):
+    pattern, first, _, holds, _ = exclusion
+    if holds is None:
+        return None
+    for name in names:
+        if fnmatch.fnmatch(name, pattern):
+            lines = Path(name).read_text().splitlines()
+            if first > len(lines) or holds not in lines[first - 1]:
+                return f"{name}:{first} no longer holds '{holds}'"
+            return None
+    return f"{pattern}: no such file"
+
+
+def excluded(fields, found, root):
+    name = relative(fields.get("f", ""), root)
+    line = int(fields.get("l", 0))
+    return any(fnmatch.fnmatch(name, pattern) and first <= line <= last
+               for pattern, first, last, _, _ in found)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+# ============================================================================
+# Main
+# ============================================================================
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--data", required=True, help="merged coverage database")
+    parser.add_argument("--units", nargs="+", required=True, help="file lists of the RTL")
+    parser.add_argument("--exclusions", required=True, help="control file of the exclusions")
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--missed", action="store_true", help="list every missed line and branch")
+    args = parser.parse_args()
+    root = Path.cwd().resolve()
+    failures = []
+
+    try:
+        points = read_points(args.data)
+        exclusion_lines, problems = exclusions(args.exclusions)
+        expected = [name for units in args.units for name in unit_files(units)
+                    if not name.endswith("_pkg.sv")]
+    except (OSError, ValueError) as error:
+        print(f"coverage_report: {error}")
+        return 1
+    failures += problems
+
+    # Lines and branches per unit
+    rtl_names = sorted({relative(fields.get("f", ""), root) for fields, _ in points})
+    for exclusion in exclusion_lines:
+        problem = check_holds(exclusion, [name for name in rtl_names if name.startswith("rtl/")])
+        if problem:
+            failures.append(problem)
+    kept = [(fields, count) for fields, count in points if not excluded(fields, exclusion_lines, root)]
+    lines, branches = source_coverage(kept)
+    lines = {relative(name, root): value for name, value in lines.items()}
+    branches = {relative(name, root): value for name, value in branches.items()}
+    names = sorted({name for name in list(lines) + list(branches) if name.startswith("rtl/")})
+    for name in expected:
+        if name not in lines:
+            failures.append(f"{name}: no coverage point in the database")
+
+    print(f"{'RTL file':<28} {'lines':>18} {'branches':>18}")
+    totals = [0, 0, 0, 0]
+    for name in names:
+        line_hit = sum(1 for count in lines.get(name, {}).values() if count > 0)
+        line_total = len(lines.get(name, {}))
+        branch_hit = sum(1 for count in branches.get(name, {}).values() if count > 0)
+        branch_total = len(branches.get(name, {}))
+        totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
+        line_pct, branch_pct = percent(line_hit, line_total), percent(branch_hit, branch_total)
+        mark = ""
+        if line_pct < args.target or branch_pct < args.target:
+            mark = "  under target"
+            failures.append(f"{name}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+                            f"target {args.target:g}%")
+        print(f"{name:<28} {line_hit:>5}/{line_total:<5} {line_pct:5.1f}% "
+              f"{branch_hit:>5}/{branch_total:<5} {branch_pct:5.1f}%{mark}")
+    if args.missed:
+        for name in names:
+            missed_lines = sorted(line for line, count in lines.get(name, {}).items() if count == 0)
+            missed_branches = sorted(key for key, count in branches.get(name, {}).items() if count == 0)
+            for line in missed_lines:
+                print(f"  missed line    {name}:{line}")
+            for line, column, mark in missed_branches:
+                print(f"  missed branch  {name}:{line}:{column} {mark}")
+    if not names:
+        failures.append("no RTL file in the database")
+    line_pct, branch_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
+    print(f"{'all RTL':<28} {totals[0]:>5}/{totals[1]:<5} {line_pct:5.1f}% "
+          f"{totals[2]:>5}/{totals[3]:<5} {branch_pct:5.1f}%")
+    if line_pct < args.target or branch_pct < args.target:
+        failures.append(f"all RTL: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+                        f"target {args.target:g}%")
+
+    # Exclusions
+    print(f"\nExclusions ({args.exclusions})")
+    for pattern, first, last, _, reason in exclusion_lines:
+        print(f"  {pattern} lines {first} to {last}: {reason}")
+    if not exclusion_lines:
+        print("  none")
+
+    # Cover points
+    bins = defaultdict(list)
+    for fields, count in points:
+        if fields.get("t") == "covergroup" and relative(fields.get("f", ""), root) == COVER_FILE:
+            group, _, rest = fields.get("h", "").partition(".")
+            bins[group].append((rest, count))
+    print("\nCover points")
+    missed = 0
+    for group in COVER_GROUPS:
+        if group not in bins:
+            failures.append(f"cover group {group}: not in the database")
+            continue
+        for name, count in sorted(bins[group]):
+            status = f"hit {count}" if count > 0 else "MISSED"
+            missed += count == 0
+            print(f"  {group}.{name:<40} {status}")
+    total_bins = sum(len(value) for value in bins.values())
+    print(f"{total_bins - missed} of {total_bins} cover points hit")
+    if missed:
+        failures.append(f"{missed} cover points missed")
+
+    print()
+    for failure in failures:
+        print(f"COVERAGE FAILED: {failure}")
+    if not failures:
+        print("COVERAGE PASSED")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
