@@ -13,8 +13,9 @@ hit when a point that spans it was hit. A branch is one outcome of a decision: a
 else arm, a case item, or a side of a conditional operator. Verilator records
 these as line points marked if, elsif, else or case, and as branch points.
 
-Only files under rtl/ are counted. The report fails when the database is
-missing or unreadable, when a unit of the unit list or a cover group has no
+Only files under rtl/ are counted. A unit of only instances and continuous
+assignments has no point. The report fails when the database is missing or
+unreadable, when any other unit of the unit lists or a cover group has no
 point in it, when an exclusion has no reason, and when a figure is under the
 target or a cover point was missed.
 """
@@ -156,6 +157,12 @@ def excluded(fields, found, root):
                for pattern, first, last, _, _ in found)
 
 
+def structural(name):
+    """True for a file with no procedural block and no conditional operator."""
+    text = re.sub(r"//.*|/\*.*?\*/", "", Path(name).read_text(), flags=re.S)
+    return not re.search(r"\balways(_ff|_comb|_latch)?\b|\?", text)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -195,9 +202,13 @@ def main():
     lines = {relative(name, root): value for name, value in lines.items()}
     branches = {relative(name, root): value for name, value in branches.items()}
     names = sorted({name for name in list(lines) + list(branches) if name.startswith("rtl/")})
+    plain = []
     for name in expected:
-        if name not in lines:
-            failures.append(f"{name}: no coverage point in the database")
+        if name not in lines and name not in branches:
+            if Path(name).is_file() and structural(name):
+                plain.append(name)
+            else:
+                failures.append(f"{name}: no coverage point in the database")
 
     print(f"{'RTL file':<28} {'lines':>18} {'branches':>18}")
     totals = [0, 0, 0, 0]
@@ -215,6 +226,8 @@ def main():
                             f"target {args.target:g}%")
         print(f"{name:<28} {line_hit:>5}/{line_total:<5} {line_pct:5.1f}% "
               f"{branch_hit:>5}/{branch_total:<5} {branch_pct:5.1f}%{mark}")
+    for name in plain:
+        print(f"{name:<28} instances and assignments only, no line or branch point")
     if args.missed:
         for name in names:
             missed_lines = sorted(line for line, count in lines.get(name, {}).items() if count == 0)
