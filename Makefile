@@ -117,15 +117,20 @@ formal:
 	done; exit $$status
 
 # Line, branch and cover point coverage of every Verilator test of the list
-VERILATOR_COVERAGE ?= verilator_coverage
-COVER_BUILD        ?= $(BUILD)/coverage
-COVER_TESTS        ?= $(shell awk '$$2 == "verilator" {print $$1}' $(TEST_LIST))
-COVER_TARGET       ?= 90
+VERILATOR_COVERAGE  ?= verilator_coverage
+COVER_BUILD         ?= $(BUILD)/coverage
+COVER_TESTS         ?= $(shell awk '$$2 == "verilator" {print $$1}' $(TEST_LIST))
+COVER_TARGET        ?= 90
+# The top-level model registers some 16,000 coverage points in one function,
+# which takes the C++ compiler tens of minutes at -O2
+COVER_CFLAGS        ?= -O1
+COVER_BUILD_TIMEOUT ?= 5400
 
 coverage:
 	mkdir -p $(COVER_BUILD)
 	status=0; \
-	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" || status=1; \
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" \
+	  DPI_CFLAGS="$(COVER_CFLAGS)" BUILD_TIMEOUT=$(COVER_BUILD_TIMEOUT) || status=1; \
 	files=""; for test in $(COVER_TESTS); do \
 	  file=$(COVER_BUILD)/test/$$test/coverage.dat; \
 	  if [ -s $$file ]; then files="$$files $$file"; else echo "coverage: no data from $$test"; status=1; fi; \
