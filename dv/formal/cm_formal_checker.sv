@@ -32,6 +32,8 @@ module cm_formal_checker
     input decision_t                        tree_rel_decision_i,
     input logic            [ENGINE_DEPTH-1:0] engine_valid_i,
     input logic            [ENGINE_DEPTH-1:0] engine_tag_i,
+    input logic [ENGINE_DEPTH-1:0][CHANNEL_W-1:0] engine_channel_i,
+    input logic [ENGINE_DEPTH-1:0][  STAMP_W-1:0] engine_stamp_i,
 
     input logic [NUM_CHAN-1:0]              queue_push_i,
     input logic [NUM_CHAN-1:0]              queue_ready_i,
@@ -80,6 +82,17 @@ module cm_formal_checker
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_latency
     assign latency_min[ch] = BOUND_W'(feature_delay_i[ch]) + BOUND_W'(AGE_MAX) + wait_bound +
                              engine_time + BOUND_W'(RELEASE_SETUP);
+  end
+
+  // The reachable wait is (NUM_CHAN - 1) T + 1 on odd channels and one edge
+  // less on even ones. A pulse held while the engine is free waits past every
+  // other channel only when its successor is loaded on the same edge, and the
+  // successor of an even channel shares its record bus. For T >= 3 both values
+  // are below the specification's W.
+  logic [NUM_CHAN-1:0][BOUND_W-1:0]  wait_tight;
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_tight
+    assign wait_tight[ch] = BOUND_W'(NUM_CHAN - 1) * trees + BOUND_W'(ch % 2);
   end
 
   // ==========================================================================
@@ -297,6 +310,49 @@ module cm_formal_checker
     end
   end
 
+  // ==========================================================================
+  // Round-robin choice and tagged slots
+  // ==========================================================================
+  logic [CHAN_W-1:0] rr_pick;
+  logic              rr_found;
+
+  always_comb begin
+    rr_pick  = '0;
+    rr_found = 1'b0;
+    for (int step = NUM_CHAN; step >= 1; step--) begin
+      if (slot_valid_i[CHAN_W'(last_channel_i + CHAN_W'(step))]) begin
+        rr_pick  = CHAN_W'(last_channel_i + CHAN_W'(step));
+        rr_found = 1'b1;
+      end
+    end
+  end
+
+  logic [NUM_CHAN-1:0] tagged_slot;
+
+  assign tagged_slot = slot_valid_i & slot_tag_i;
+
+  // ==========================================================================
+  // Cover conditions
+  // ==========================================================================
+  logic [NUM_CHAN-1:0] grant_at_bound;
+  logic [NUM_CHAN-1:0] grant_at_tight;
+  logic                back_to_back;
+  logic                watch_done;
+  logic                watch_behind;
+  logic                queue_two;
+  logic                watch_wrap;
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_at_bound
+    assign grant_at_bound[ch] = slot_grant_i[ch] && BOUND_W'(age_q[ch]) + 1 == wait_bound;
+    assign grant_at_tight[ch] = slot_grant_i[ch] && BOUND_W'(age_q[ch]) + 1 == wait_tight[ch];
+  end
+
+  assign back_to_back = |slot_grant_i && arb_tree_issue_i.valid && arb_tree_issue_i.last;
+  assign watch_done   = watch_q == WATCH_QUEUED && watch_strobe && ahead_q == '0;
+  assign watch_behind = watch_q == WATCH_QUEUED && watch_strobe && ahead_q != '0;
+  assign queue_two    = queue_push_i[watch_channel_i] && queue_head_valid_i[watch_channel_i];
+  assign watch_wrap   = watch_q == WATCH_QUEUED && cycle_i == '0;
+
 `ifdef FORMAL
   // ==========================================================================
   // Proof environment
@@ -328,7 +384,9 @@ module cm_formal_checker
       assume (cycle_start_i == cycle_start_q);
       assume (watch_channel_i == watch_channel_q);
     end
+`ifndef FIXED_LATENCY
     assume (trees >= 1 && trees <= BOUND_W'(TREE_LIMIT));
+`endif
 `ifdef LATENCY_SLACK
     // Bounded runs fix F(ch) and L, so that a release falls inside the depth
     // and the solver is not left to bound free sums
@@ -337,14 +395,20 @@ module cm_formal_checker
       assume (feature_delay_i[ch] == '0);
     end
 `endif
-`ifdef CYCLE_START
-    assume (cycle_start_i == STAMP_W'(`CYCLE_START));
-`endif
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
+`ifndef FIXED_LATENCY
       assume (latency >= latency_min[ch]);
+`endif
       if (slot_load_i[ch]) assume (BOUND_W'(gap_q[ch]) >= spacing);
     end
     for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+`ifdef COVER_FOCUS
+      // A cover of two pulses on one channel needs no other records, and a
+      // state reached with fewer records is reached in the full environment
+      if (feat_arb_record_i[pair].valid) begin
+        assume (feat_arb_record_i[pair].pulse.channel == CHANNEL_W'(watch_channel_i));
+      end
+`endif
       if (!rst_ni) assume (!feat_arb_record_i[pair].valid);
       if (feat_arb_record_i[pair].pulse.seq[0]) begin
         assume (feat_arb_record_i[pair].valid);
@@ -359,6 +423,14 @@ module cm_formal_checker
   // ==========================================================================
   // Each is one boolean, sampled at every clock edge out of reset
 
+`ifdef FIXED_LATENCY
+  // Fixed settings are asserted rather than assumed, so that a wrong constant
+  // fails the run instead of leaving it vacuous
+  ap_fixed_setting :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (trees >= 1 && trees <= BOUND_W'(TREE_LIMIT) && latency == latency_min[0]));
+`endif
+
 `ifndef SKIP_ARB
   // Wait bound and work conservation
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_wait_proof
@@ -369,6 +441,9 @@ module cm_formal_checker
     assert property (@(posedge clk_i) !rst_ni || !slot_grant_i[ch] || eligible[ch]);
     ap_slot_free :
     assert property (@(posedge clk_i) !rst_ni || !slot_load_i[ch] || !slot_valid_i[ch]);
+    ap_wait_tight :
+    assert property (@(posedge clk_i) !rst_ni || !slot_valid_i[ch] ||
+                     BOUND_W'(age_q[ch]) + (slot_grant_i[ch] ? 1 : 2) <= wait_tight[ch]);
   end
 
   ap_no_bubble :
@@ -413,15 +488,15 @@ module cm_formal_checker
   ap_watch_engine :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_ENGINE ||
                    BOUND_W'(watch_issued_for) <= engine_time);
-`endif
-
-`ifndef SKIP_RELEASE
   ap_watch_decision :
   assert property (@(posedge clk_i) !rst_ni || !watch_decision ||
                    (watch_q == WATCH_ENGINE &&
                     tree_rel_decision_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
                     tree_rel_decision_i.pulse.stamp == watch_stamp_q &&
                     BOUND_W'(watch_issued_for) == engine_time));
+`endif
+
+`ifndef SKIP_RELEASE
   ap_no_phantom :
   assert property (@(posedge clk_i) !rst_ni || !watch_strobe || flight_q != '0);
   ap_watch_strobe :
@@ -456,23 +531,11 @@ module cm_formal_checker
   // ==========================================================================
   // These hold in every reachable state and keep k-induction from starting
   // in states that reset cannot reach
-  logic [CHAN_W-1:0] rr_pick;
-  logic              rr_found;
-
-  always_comb begin
-    rr_pick  = '0;
-    rr_found = 1'b0;
-    for (int step = NUM_CHAN; step >= 1; step--) begin
-      if (slot_valid_i[CHAN_W'(last_channel_i + CHAN_W'(step))]) begin
-        rr_pick  = CHAN_W'(last_channel_i + CHAN_W'(step));
-        rr_found = 1'b1;
-      end
-    end
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_gap_age
+    ah_gap_age :
+    assert property (@(posedge clk_i) !rst_ni || !slot_valid_i[ch] ||
+                     BOUND_W'(gap_q[ch]) == BOUND_W'(age_q[ch]) + 1);
   end
-
-  logic [NUM_CHAN-1:0] tagged_slot;
-
-  assign tagged_slot = slot_valid_i & slot_tag_i;
 
   ah_issue_tree :
   assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
@@ -499,6 +562,10 @@ module cm_formal_checker
   assert property (@(posedge clk_i) !rst_ni || !(arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0]) ||
                    watch_q == WATCH_ENGINE || watch_issue);
   for (genvar stage = 0; stage < ENGINE_DEPTH; stage++) begin : g_line
+    ah_watch_token :
+    assert property (@(posedge clk_i) !rst_ni || !(engine_valid_i[stage] && engine_tag_i[stage]) ||
+                     (engine_channel_i[stage] == CHANNEL_W'(watch_channel_i) &&
+                      engine_stamp_i[stage] == watch_stamp_q));
     ah_watch_line :
     assert property (@(posedge clk_i) !rst_ni ||
                      (engine_valid_i[stage] && engine_tag_i[stage]) ==
@@ -519,36 +586,27 @@ module cm_formal_checker
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_cover
     cp_grant_at_bound :
-    cover property (@(posedge clk_i) rst_ni && slot_grant_i[ch] &&
-                    BOUND_W'(age_q[ch]) + 1 == wait_bound);
+    cover property (@(posedge clk_i) rst_ni && grant_at_bound[ch]);
     cp_release :
     cover property (@(posedge clk_i) rst_ni && strobe[ch]);
-  end
-
-  logic [NUM_CHAN-1:0] grant_at_bound;
-
-  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_at_bound
-    assign grant_at_bound[ch] = slot_grant_i[ch] && BOUND_W'(age_q[ch]) + 1 == wait_bound;
+    cp_grant_at_tight :
+    cover property (@(posedge clk_i) rst_ni && trees == 3 && grant_at_tight[ch]);
   end
 
   cp_grant_at_bound_three :
   cover property (@(posedge clk_i) rst_ni && trees == 3 && |grant_at_bound);
   cp_back_to_back :
-  cover property (@(posedge clk_i) rst_ni && |slot_grant_i && arb_tree_issue_i.valid &&
-                  arb_tree_issue_i.last);
+  cover property (@(posedge clk_i) rst_ni && back_to_back);
   cp_same_edge :
   cover property (@(posedge clk_i) rst_ni && strobe[0] && strobe[3]);
   cp_watch_done :
-  cover property (@(posedge clk_i) rst_ni && watch_q == WATCH_QUEUED && watch_strobe &&
-                  ahead_q == '0);
+  cover property (@(posedge clk_i) rst_ni && watch_done);
   cp_watch_behind :
-  cover property (@(posedge clk_i) rst_ni && watch_q == WATCH_QUEUED && watch_strobe &&
-                  ahead_q != '0);
+  cover property (@(posedge clk_i) rst_ni && watch_behind);
   cp_queue_two :
-  cover property (@(posedge clk_i) rst_ni && queue_push_i[watch_channel_i] &&
-                  queue_head_valid_i[watch_channel_i]);
+  cover property (@(posedge clk_i) rst_ni && queue_two);
   cp_wrap :
-  cover property (@(posedge clk_i) rst_ni && watch_q == WATCH_QUEUED && cycle_i == '0);
+  cover property (@(posedge clk_i) rst_ni && watch_wrap);
 
 `else
   // ==========================================================================
@@ -593,6 +651,10 @@ module cm_formal_checker
 
     as_slot_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) slot_load_i[ch] |-> !slot_valid_i[ch]);
+
+    as_wait_tight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_i[ch] |-> BOUND_W'(age_q[ch]) + (slot_grant_i[ch] ? 1 : 2) <= wait_tight[ch]);
   end
 
   as_no_bubble :
@@ -688,20 +750,154 @@ module cm_formal_checker
   end
 
   // ==========================================================================
+  // Induction strengthening
+  // ==========================================================================
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_gap_age_sim
+    as_gap_age :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_i[ch] |-> BOUND_W'(gap_q[ch]) == BOUND_W'(age_q[ch]) + 1);
+  end
+
+  as_issue_tree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_tree_issue_i.valid |-> BOUND_W'(arb_tree_issue_i.tree) < trees);
+
+  as_issue_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !arb_tree_issue_i.valid |-> !arb_tree_issue_i.first && !arb_tree_issue_i.last);
+
+  as_decision_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decision_valid_i == rr_found);
+
+  as_decision_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_valid_i |-> decision_channel_i == rr_pick);
+
+  as_watch_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_HELD && !watch_issue |->
+      BOUND_W'(watch_held_for) == BOUND_W'(age_q[watch_channel_i]) + 1);
+
+  as_tag_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_IDLE |->
+      tagged_slot == '0 && !(arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0]));
+
+  as_tag_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q != WATCH_HELD |-> tagged_slot == '0);
+
+  as_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_HELD |-> (tagged_slot & ~(NUM_CHAN'(1) << watch_channel_i)) == '0);
+
+  as_tag_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0] |->
+      watch_q == WATCH_ENGINE || watch_issue);
+
+  for (genvar stage = 0; stage < ENGINE_DEPTH; stage++) begin : g_line_sim
+    as_watch_token :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      engine_valid_i[stage] && engine_tag_i[stage] |->
+        engine_channel_i[stage] == CHANNEL_W'(watch_channel_i) &&
+        engine_stamp_i[stage] == watch_stamp_q);
+
+    as_watch_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (engine_valid_i[stage] && engine_tag_i[stage]) ==
+        (watch_q == WATCH_ENGINE && BOUND_W'(watch_issued_for) == trees + BOUND_W'(stage)));
+  end
+
+  as_watch_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_q == WATCH_ENGINE && BOUND_W'(watch_issued_for) < trees |->
+      arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0] &&
+      BOUND_W'(arb_tree_issue_i.tree) == BOUND_W'(watch_issued_for));
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_cover_sim
     cs_grant_at_bound :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_grant_i[ch] && BOUND_W'(age_q[ch]) + 1 == wait_bound);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) grant_at_bound[ch]);
+
+    cs_grant_at_tight :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) grant_at_tight[ch]);
 
     cs_release :
     cover property (@(posedge clk_i) disable iff (!rst_ni) strobe[ch]);
   end
 
+  cs_back_to_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) back_to_back);
+
+  cs_same_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) strobe[0] && strobe[3]);
+
   cs_watch_done :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    watch_q == WATCH_QUEUED ##1 watch_q == WATCH_IDLE);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watch_done);
+
+  cs_watch_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watch_behind);
+
+  cs_queue_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_two);
+
+  cs_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watch_wrap);
+
+  // ==========================================================================
+  // Cover hit counts
+  // ==========================================================================
+  // The testbench reads these counts, since neither simulator reports cover
+  // hits in the log
+  int unsigned hits_at_bound[NUM_CHAN];
+  int unsigned hits_at_bound_three;
+  int unsigned hits_at_tight[NUM_CHAN];
+  int unsigned hits_at_tight_three[NUM_CHAN];
+  int unsigned hits_release[NUM_CHAN];
+  int unsigned hits_back_to_back;
+  int unsigned hits_same_edge;
+  int unsigned hits_watch_done;
+  int unsigned hits_watch_behind;
+  int unsigned hits_queue_two;
+  int unsigned hits_wrap;
+
+  initial begin
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      hits_at_bound[ch]       = 0;
+      hits_at_tight[ch]       = 0;
+      hits_at_tight_three[ch] = 0;
+      hits_release[ch]        = 0;
+    end
+    hits_at_bound_three = 0;
+    hits_back_to_back   = 0;
+    hits_same_edge      = 0;
+    hits_watch_done     = 0;
+    hits_watch_behind   = 0;
+    hits_queue_two      = 0;
+    hits_wrap           = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int ch = 0; ch < NUM_CHAN; ch++) begin
+        if (grant_at_bound[ch]) hits_at_bound[ch]++;
+        if (grant_at_tight[ch]) hits_at_tight[ch]++;
+        if (grant_at_tight[ch] && trees == 3) hits_at_tight_three[ch]++;
+        if (strobe[ch]) hits_release[ch]++;
+      end
+      if (trees == 3 && |grant_at_bound) hits_at_bound_three++;
+      if (back_to_back) hits_back_to_back++;
+      if (strobe[0] && strobe[3]) hits_same_edge++;
+      if (watch_done) hits_watch_done++;
+      if (watch_behind) hits_watch_behind++;
+      if (queue_two) hits_queue_two++;
+      if (watch_wrap) hits_wrap++;
+    end
+  end
+
 `endif
 
 endmodule

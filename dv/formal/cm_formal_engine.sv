@@ -31,6 +31,36 @@ module cm_formal_engine
 );
 
   // ==========================================================================
+  // Settings
+  // ==========================================================================
+  // Bounded runs fix T, L and the cycle start as constants, and F(ch) at 0, so
+  // that synthesis folds them into the logic
+  logic [TREE_COUNT_W-1:0]                tree_count;
+  logic [   LATENCY_W-1:0]                latency;
+  logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay;
+  logic [     STAMP_W-1:0]                cycle_start;
+
+`ifdef FIXED_TREES
+  assign tree_count = TREE_COUNT_W'(`FIXED_TREES);
+`else
+  assign tree_count = cfg_tree_count_i;
+`endif
+
+`ifdef FIXED_LATENCY
+  assign latency       = LATENCY_W'(`FIXED_LATENCY);
+  assign feature_delay = '0;
+`else
+  assign latency       = cfg_latency_i;
+  assign feature_delay = cfg_feature_delay_i;
+`endif
+
+`ifdef CYCLE_START
+  assign cycle_start = STAMP_W'(`CYCLE_START);
+`else
+  assign cycle_start = cfg_cycle_start_i;
+`endif
+
+  // ==========================================================================
   // Cycle counter
   // ==========================================================================
   // The start value is added after the counter, so that the release counter
@@ -46,7 +76,7 @@ module cm_formal_engine
     end
   end
 
-  assign cycle = count_q + cfg_cycle_start_i;
+  assign cycle = count_q + cycle_start;
 
   // ==========================================================================
   // Configuration
@@ -55,9 +85,9 @@ module cm_formal_engine
 
   assign global_cfg = '{
           run: 1'b1,
-          tree_count: cfg_tree_count_i,
+          tree_count: tree_count,
           base_score: '0,
-          latency: cfg_latency_i,
+          latency: latency,
           sync_value: '0
       };
 
@@ -79,7 +109,7 @@ module cm_formal_engine
       feat_arb_record[pair]               = '0;
       feat_arb_record[pair].valid         = env_record_valid_i[pair];
       feat_arb_record[pair].pulse.channel = CHANNEL_W'(channel);
-      feat_arb_record[pair].pulse.stamp   = cycle - STAMP_W'(cfg_feature_delay_i[channel]) - age;
+      feat_arb_record[pair].pulse.stamp   = cycle - STAMP_W'(feature_delay[channel]) - age;
       feat_arb_record[pair].pulse.seq     = SEQ_W'(env_record_tag_i[pair]);
     end
   end
@@ -145,10 +175,14 @@ module cm_formal_engine
   logic [NUM_CHAN-1:0] queue_head_valid;
   logic [NUM_CHAN-1:0][STAMP_W-1:0] queue_head_time;
 
-  logic [ENGINE_DEPTH-1:0] engine_tag;
+  logic [ENGINE_DEPTH-1:0]                engine_tag;
+  logic [ENGINE_DEPTH-1:0][CHANNEL_W-1:0] engine_channel;
+  logic [ENGINE_DEPTH-1:0][  STAMP_W-1:0] engine_stamp;
 
   for (genvar stage = 0; stage < ENGINE_DEPTH; stage++) begin : g_line
-    assign engine_tag[stage] = u_tree.token_q[stage].tag;
+    assign engine_tag[stage]     = u_tree.token_q[stage].tag;
+    assign engine_channel[stage] = u_tree.token_q[stage].channel;
+    assign engine_stamp[stage]   = u_tree.token_q[stage].stamp;
   end
 
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_probe
@@ -163,10 +197,10 @@ module cm_formal_engine
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cycle_i            (cycle),
-      .tree_count_i       (cfg_tree_count_i),
-      .latency_i          (cfg_latency_i),
-      .feature_delay_i    (cfg_feature_delay_i),
-      .cycle_start_i      (cfg_cycle_start_i),
+      .tree_count_i       (tree_count),
+      .latency_i          (latency),
+      .feature_delay_i    (feature_delay),
+      .cycle_start_i      (cycle_start),
       .watch_channel_i    (cfg_watch_channel_i),
       .feat_arb_record_i  (feat_arb_record),
       .slot_load_i        (u_arb.slot_load),
@@ -181,6 +215,8 @@ module cm_formal_engine
       .tree_rel_decision_i(tree_rel_decision),
       .engine_valid_i     (u_tree.valid_q),
       .engine_tag_i       (engine_tag),
+      .engine_channel_i   (engine_channel),
+      .engine_stamp_i     (engine_stamp),
       .queue_push_i       (u_rel.queue_push),
       .queue_ready_i      (u_rel.queue_ready),
       .queue_head_valid_i (queue_head_valid),

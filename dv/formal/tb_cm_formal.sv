@@ -8,6 +8,7 @@ module tb_cm_formal;
   localparam int unsigned NUM_CHAN = 4;
   localparam int unsigned CHAN_W = $clog2(NUM_CHAN);
   localparam int unsigned CYCLES = 200000;
+  localparam int unsigned RUNS = 8;
 
   logic                                   clk;
   logic                                   rst_n;
@@ -67,10 +68,11 @@ module tb_cm_formal;
   int unsigned delay_max;
   int unsigned load_percent;
 
-  task automatic pick_settings();
+  task automatic pick_settings(input int unsigned run);
     int unsigned latency_min;
     int unsigned dead_time;
-    trees       = $urandom_range(4) == 0 ? $urandom_range(64, 1) : $urandom_range(3, 1);
+    // T = 1, 2 and 3 twice each, where the wait covers are met, then any T
+    trees       = run < 6 ? run % 3 + 1 : $urandom_range(64, 1);
     wait_bound  = (NUM_CHAN - 1) * trees + ((trees > 2) ? trees - 1 : 1);
     delay_max   = $urandom_range(3) == 0 ? 612 : $urandom_range(20);
     latency_min = delay_max + AGE_MAX + wait_bound + trees - 1 + ENGINE_DEPTH + RELEASE_SETUP;
@@ -85,7 +87,7 @@ module tb_cm_formal;
     end
     cycle_start   = STAMP_W'($urandom());
     watch_channel = CHAN_W'($urandom());
-    load_percent  = $urandom_range(100, 5);
+    load_percent  = run % 2 == 0 ? 100 : $urandom_range(100, 5);
   endtask
 
   // ==========================================================================
@@ -140,6 +142,36 @@ module tb_cm_formal;
   end
 
   // ==========================================================================
+  // Cover report
+  // ==========================================================================
+  // Every cover of the proof that is reachable must be hit. The grant at W on
+  // even channels and at T = 3 is proved unreachable, so its count is shown only.
+  int unsigned missed;
+
+  task automatic report_cover(input string name, input int unsigned hits, input bit reachable);
+    $display("cover %s hit %0d times%s", name, hits, reachable ? "" : ", proved unreachable");
+    if (reachable && hits == 0) missed++;
+  endtask
+
+  task automatic report_covers();
+    missed = 0;
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      report_cover($sformatf("grant_at_bound[%0d]", ch), u_dut.u_checker.hits_at_bound[ch], ch % 2 == 1);
+      report_cover($sformatf("grant_at_tight[%0d]", ch), u_dut.u_checker.hits_at_tight[ch], 1'b1);
+      report_cover($sformatf("grant_at_tight_three[%0d]", ch), u_dut.u_checker.hits_at_tight_three[ch],
+                   1'b1);
+      report_cover($sformatf("release[%0d]", ch), u_dut.u_checker.hits_release[ch], 1'b1);
+    end
+    report_cover("grant_at_bound_three", u_dut.u_checker.hits_at_bound_three, 1'b0);
+    report_cover("back_to_back", u_dut.u_checker.hits_back_to_back, 1'b1);
+    report_cover("same_edge", u_dut.u_checker.hits_same_edge, 1'b1);
+    report_cover("watch_done", u_dut.u_checker.hits_watch_done, 1'b1);
+    report_cover("watch_behind", u_dut.u_checker.hits_watch_behind, 1'b1);
+    report_cover("queue_two", u_dut.u_checker.hits_queue_two, 1'b1);
+    report_cover("wrap", u_dut.u_checker.hits_wrap, 1'b1);
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
   initial begin
@@ -151,21 +183,23 @@ module tb_cm_formal;
     watched = 0;
 
     // Settings change only in reset, as the proof takes them stable
-    for (int run = 0; run < 4; run++) begin
+    for (int run = 0; run < RUNS; run++) begin
       rst_n = 1'b1;
       #0.2 rst_n = 1'b0;
-      pick_settings();
+      pick_settings(run);
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
       $display("run %0d: T %0d, L %0d, spacing %0d", run, trees, latency, spacing);
-      repeat (CYCLES / 4) @(posedge clk);
+      repeat (CYCLES / RUNS) @(posedge clk);
     end
 
     $display("strobes %0d, watched pulses %0d", strobes, watched);
-    if (strobes > 0 && watched > 0) begin
+    report_covers();
+    if (strobes > 0 && watched > 0 && missed == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: no strobe or no watched pulse");
+      $display("TEST FAILED: %0d covers not hit, %0d strobes, %0d watched pulses", missed, strobes,
+               watched);
     end
     $finish;
   end

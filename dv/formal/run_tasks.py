@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tasks.py : run the proof tasks in parallel and judge them
+# ============================================================================
+"""Run the SymbiYosys tasks of engine.sby, a few at a time, and judge each.
+
+A task passes when SymbiYosys reports PASS. The cover_arb task must end with
+exactly the covers listed in UNREACHED unreached and no other, because those
+are proved unreachable by ap_wait_tight in the arb task. A time-out, an error
+or an unparsed log fails.
+"""
+
+import argparse
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+UNREACHED = {
+    "cover_arb": {
+        "u_checker.g_cover[0].cp_grant_at_bound",
+        "u_checker.g_cover[2].cp_grant_at_bound",
+        "u_checker.cp_grant_at_bound_three",
+    },
+}
+
+
+def run(task, options):
+    folder = Path(options.build) / task
+    log_path = Path(options.build) / f"{task}.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        try:
+            subprocess.run([options.sby, "-f", options.file, "-d", str(folder), task],
+                           stdout=log, stderr=subprocess.STDOUT, timeout=options.timeout)
+        except subprocess.TimeoutExpired:
+            return task, False, f"time-out after {options.timeout} s", time.monotonic() - start
+    seconds = time.monotonic() - start
+    text = log_path.read_text(errors="replace")
+    done = re.search(r"DONE \((\w+), rc=\d+\)", text)
+    if done is None:
+        return task, False, "no DONE line in the log", seconds
+    status = done.group(1)
+    unreached = set(re.findall(r"Unreached cover statement at \S+: (\S+)", text))
+    expected = UNREACHED.get(task, set())
+    if expected:
+        if status == "FAIL" and unreached == expected:
+            return task, True, f"{len(expected)} covers unreached as proved", seconds
+        return task, False, f"{status}, unreached {sorted(unreached)}", seconds
+    summary = re.findall(r"summary: (.*)", text)
+    detail = summary[-1] if summary else ""
+    return task, status == "PASS", f"{status} {detail}", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--file", default="dv/formal/engine.sby")
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--sby", default="sby")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("tasks", nargs="+")
+    options = parser.parse_args()
+    Path(options.build).mkdir(parents=True, exist_ok=True)
+
+    start = time.monotonic()
+    failed = 0
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = [pool.submit(run, task, options) for task in options.tasks]
+        for future in as_completed(futures):
+            task, passed, detail, seconds = future.result()
+            failed += not passed
+            print(f"{'PASS' if passed else 'FAIL':<5} formal {task:<14} {seconds:5.0f} s  {detail}",
+                  flush=True)
+    print(f"{len(options.tasks) - failed} of {len(options.tasks)} tasks passed in "
+          f"{time.monotonic() - start:.0f} s")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
