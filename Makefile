@@ -71,7 +71,7 @@ include tools/tools.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: ci lint lint-sim lint-syn test elab synth formal coverage pnr pnr-report equiv gate clean
+.PHONY: ci lint lint-sim lint-syn test elab synth formal mutants coverage pnr pnr-report equiv gate clean
 
 ci: lint test elab
 
@@ -105,16 +105,22 @@ synth: check-units
 	$(call synth_report_command,$(BUILD)/synth,$(addprefix --macro ,$(basename $(notdir $(MACRO_LIBS)))) \
 	  $(addprefix --group ,$(AREA_GROUPS)))
 
-# Four-channel proofs of the engine path, outside CI while they run long
+# Four-channel proofs of the engine path, three tasks at a time, longest first
 SBY          ?= sby
-FORMAL_TASKS ?= arb release cover_arb cover_release
+FORMAL_TASKS ?= release_t3 arb cover_release release_t2 cover_queue cover_arb release_t1
+FORMAL_JOBS  ?= 3
 
 formal:
 	mkdir -p $(BUILD)/formal
-	status=0; for task in $(FORMAL_TASKS); do \
-	  if $(SBY) -f dv/formal/engine.sby -d $(BUILD)/formal/$$task $$task > $(BUILD)/formal/$$task.log 2>&1; \
-	  then echo "PASS  formal $$task"; else echo "FAIL  formal $$task"; status=1; fi; \
-	done; exit $$status
+	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+	  $(FORMAL_TASKS)
+
+# Planted faults, each on a copy of the tree, against the tests of their table
+MUTANT_JOBS ?= 4
+
+mutants:
+	mkdir -p $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # Line, branch and cover point coverage of every Verilator test of the list
 VERILATOR_COVERAGE  ?= verilator_coverage
