@@ -786,6 +786,30 @@ module cm_tb_test
     cm_tb.u_apb.write(RING_EVENT + RING_SIZE, 'h0);
   endtask
 
+  // A channel write reaches its own channel only, then one pulse on channel 0
+  task automatic channel_select();
+    boot();
+    cm_tb.u_apb.write(ch_reg(5, CH_SCORE_THRESHOLD), 'h1234);
+    for (int ch = 4; ch <= 6; ch++) begin
+      cm_tb.u_apb.read_expect(ch_reg(ch, CH_SCORE_THRESHOLD), ch == 5 ? 'h1234 : 0,
+                              $sformatf("channel %0d score threshold", ch));
+    end
+    cm_tb.u_apb.write(ch_reg(5, CH_SCORE_THRESHOLD), 0);
+
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0001);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h1000);
+    start_run();
+    samples(80);
+    fire(0, 1.0, 2000.0, 0);
+    samples(200 + latency / 2);
+    stop_run("channel_select", 1'b0);
+  endtask
+
   task automatic config_while_running();
     int unsigned status;
     boot();
@@ -1282,6 +1306,7 @@ module cm_tb_test
       "corner_pulses": corner_pulses();
       "gate_edges": gate_edges();
       "config_while_running": config_while_running();
+      "channel_select": channel_select();
       "ring_full": ring_full();
       "ring_error": ring_error();
       "reset_under_traffic": reset_under_traffic();
