@@ -125,7 +125,80 @@ issues of the README.
      - one_pair_one_tree (no drops, byte for byte), ring_full (every gap
        matched by a counted drop)
 
-2 Consequence of the requirements
+2 Second review of the plan
+===========================
+
+A second review worked five further cases through the plan. Each case that
+held for the plan is listed below with the outcome in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - THR is 50 codes and REARM 25. The DC level of a channel rises by 60
+       codes and stays. The step triggers once, the baseline freezes at its
+       old value, and after the dead time y stays above REARM, so the
+       channel never re-arms and never counts again.
+     - high
+     - After REARM_TIMEOUT samples in WAIT_REARM the channel enters
+       RECOVER, where the baseline tracks again with the trigger still
+       disarmed until y falls below REARM.
+     - baseline_step, baseline_step_no_timeout, the pair tests step and
+       step_hold
+   * - 13
+     - RUN is cleared while the last record's burst waits with AWVALID high
+       and AWREADY low, or while a stopped ring's next burst is already in
+       the AXI output buffer. IDLE taken from empty queues would be set with
+       an AW, W beats and a B still owed, and a reset of the block alone
+       would then hang the interconnect.
+     - high
+     - A burst is accepted when the output buffer takes it, and IDLE
+       requires no ring DRAINING, so no burst waits for any handshake while
+       IDLE is set. The design already did this. An assertion checks that the
+       AXI port is quiet while the DMA is not busy.
+     - idle_aw_pending
+   * - 14
+     - T = 32 and REARM is 25. Pulse B arrives in the dead time of pulse A
+       and disarms the trigger, and pulse C arrives on B's tail after the
+       dead time. C got neither a decision nor a loss count, and a pulse on
+       a tail inside the dead time was missed too, because the signal never
+       fell below REARM.
+     - high
+     - The dead period lasts until the channel is armed again, and every
+       rising edge of the derivative detector in it, except the pulse's own
+       edge, is a counted dead-time loss.
+     - tail_losses, loss_accounting (generated pulses against triggers and
+       counted losses), the pair tests tail, own_late and rearm_loss
+   * - 15
+     - Entries E1 and E2 are accepted. E1 returns SLVERR and the ring stops,
+       and E2's response is delayed. A restart sets RING_WPTR to RING_RPTR
+       and E2's late OKAY then advances the new write pointer over memory
+       that holds no new entry.
+     - high
+     - RING_CTRL.ENABLE = 1 is refused while the ring is DRAINING, so no
+       response from before a restart can arrive after it. The design
+       already did this. An assertion checks that no response crosses a
+       restart.
+     - restart_old_b, ring_error
+   * - 16
+     - Bin 5 holds 100 and a clear is written during triggering. A hit reads
+       100, the sweep writes 0 while the update adds, and the update then
+       writes 101, so the bin keeps its old total after the clear.
+     - medium
+     - A hit that arrives before the clear write is cleared by the sweep.
+       The sweep starts only once the update pipeline is empty and later
+       hits are dropped and counted. The design already did this. An
+       assertion checks that no update lands on a bin after the sweep has
+       cleared it.
+     - hist_clear_race, histogram
+
+3 Consequence of the requirements
 =================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
