@@ -12,6 +12,10 @@ module cm_fab
     input decision_t        tree_fab_decision_i,
     input channel_cfg_vec_t regs_fab_channel_i,
 
+    // Write position of the pair buffers
+    input logic         [  STAMP_W-1:0] time_fab_cycle_i,
+    input pair_sample_t [NUM_PAIRS-1:0] adc_fab_sample_i,
+
     // Event sink
     output decision_t fab_dma_event_o,
     input  logic      dma_fab_event_ready_i,
@@ -118,39 +122,76 @@ module cm_fab
   // ==========================================================================
   // Waveform sink
   // ==========================================================================
-  // Waveform capture is not in this release, so every copy routed here is
-  // counted and the capture and DMA ports stay quiet.
-  assign fab_dma_wave_o  = '0;
-  assign fab_wbuf_read_o = '0;
+  wave_header_t                    wave_stage_header;
+  logic                            stage_wave_room;
+  logic                            wave_stage_start;
+  logic                            wave_stage_write;
+  logic         [WAVE_INDEX_W-1:0] wave_stage_index;
+  logic         [  AXI_DATA_W-1:0] wave_stage_data;
+  logic                            wave_stage_done;
+  logic                            wave_drop;
+  logic                            wave_busy;
+  logic                            stage_busy;
 
-  logic unused_wave;
-  assign unused_wave = ^{dma_fab_wave_ready_i, wbuf_fab_data_i};
+  cm_fab_wave u_wave (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tree_fab_decision_i(tree_fab_decision_i),
+      .fab_wave_route_i   (route[SINK_WAVEFORM]),
+      .regs_fab_channel_i (regs_fab_channel_i),
+      .time_fab_cycle_i   (time_fab_cycle_i),
+      .adc_fab_sample_i   (adc_fab_sample_i),
+      .fab_wbuf_read_o    (fab_wbuf_read_o),
+      .wbuf_fab_data_i    (wbuf_fab_data_i),
+      .stage_wave_room_i  (stage_wave_room),
+      .wave_stage_start_o (wave_stage_start),
+      .wave_stage_header_o(wave_stage_header),
+      .wave_stage_write_o (wave_stage_write),
+      .wave_stage_index_o (wave_stage_index),
+      .wave_stage_data_o  (wave_stage_data),
+      .wave_stage_done_o  (wave_stage_done),
+      .wave_regs_drop_o   (wave_drop),
+      .wave_busy_o        (wave_busy)
+  );
+
+  cm_fab_stage u_stage (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .stage_wave_room_o   (stage_wave_room),
+      .wave_stage_start_i  (wave_stage_start),
+      .wave_stage_header_i (wave_stage_header),
+      .wave_stage_write_i  (wave_stage_write),
+      .wave_stage_index_i  (wave_stage_index),
+      .wave_stage_data_i   (wave_stage_data),
+      .wave_stage_done_i   (wave_stage_done),
+      .fab_dma_wave_o      (fab_dma_wave_o),
+      .dma_fab_wave_ready_i(dma_fab_wave_ready_i),
+      .stage_busy_o        (stage_busy)
+  );
 
   // ==========================================================================
   // Drop pulses and status
   // ==========================================================================
   logic drop_event_q;
-  logic drop_wave_q;
   logic drop_hist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_event_q <= 1'b0;
-      drop_wave_q  <= 1'b0;
       drop_hist_q  <= 1'b0;
     end else begin
       drop_event_q <= route[SINK_EVENT] && !event_in_ready;
-      drop_wave_q  <= route[SINK_WAVEFORM];
       drop_hist_q  <= route[SINK_HISTOGRAM] && !hist_in_ready;
     end
   end
 
   assign fab_regs_drop_event_o = drop_event_q;
-  assign fab_regs_drop_wave_o = drop_wave_q;
+  assign fab_regs_drop_wave_o = wave_drop;
   assign fab_regs_drop_hist_o = drop_hist_q;
 
   // The arriving record counts as busy so that idle never flickers between
   // the engine output and the queue write.
-  assign fab_regs_busy_o = tree_fab_decision_i.valid || (event_count != '0) || (hist_count != '0);
+  assign fab_regs_busy_o = tree_fab_decision_i.valid || (event_count != '0) || (hist_count != '0) ||
+      wave_busy || stage_busy;
 
 endmodule

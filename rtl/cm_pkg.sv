@@ -395,6 +395,25 @@ package cm_pkg;
     logic [AXI_DATA_W-1:0]   data;
   } wave_word_t;
 
+  // Record fields of a capture, kept until its header words are written
+  localparam int unsigned WAVE_FLAGS_W = 9;
+  localparam int unsigned WAVE_INDEX_W = $clog2(WAVE_SAMPLE_WORDS_MAX);
+
+  // Cycles from the live sample a capture start is decided on to its last
+  // pair buffer read, and the reach at which a waiting request is dropped
+  localparam int unsigned WAVE_READ_BOUND = 96;
+  localparam int unsigned WAVE_LATE_REACH = 4 * (2 ** WBUF_WORD_ADDR_W) + 3 - WAVE_READ_BOUND / 2;
+
+  typedef struct packed {
+    logic [CHANNEL_W-1:0]      channel;
+    class_e                    class_id;
+    logic [SEQ_W-1:0]          seq;
+    logic signed [SCORE_W-1:0] score;
+    logic [TIME_W-1:0]         time_stamp;
+    logic [WAVE_FLAGS_W-1:0]   flags;
+    logic [CAPTURE_LEN_W-1:0]  capture_len;
+  } wave_header_t;
+
   // ==========================================================================
   // Engine statistics: cm_arb to cm_regs
   // ==========================================================================

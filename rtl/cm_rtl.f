@@ -12,6 +12,8 @@ rtl/cm_arb.sv
 rtl/cm_tree.sv
 rtl/cm_rel.sv
 rtl/cm_fab.sv
+rtl/cm_fab_wave.sv
+rtl/cm_fab_stage.sv
 rtl/cm_dma.sv
 rtl/cm_hist.sv
 rtl/cm_regs.sv

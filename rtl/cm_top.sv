@@ -267,6 +267,8 @@ module cm_top
       .rst_ni               (rst_n),
       .tree_fab_decision_i  (tree_all_decision),
       .regs_fab_channel_i   (regs_all_channel),
+      .time_fab_cycle_i     (time_all_cycle),
+      .adc_fab_sample_i     (adc_pair_sample),
       .fab_dma_event_o      (fab_dma_event),
       .dma_fab_event_ready_i(dma_fab_event_ready),
       .fab_dma_wave_o       (fab_dma_wave),
