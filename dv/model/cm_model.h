@@ -83,6 +83,21 @@ uint32_t cm_model_hist_bin(int bin);
 // sample, 5 pulses whose crossing sample is after it.
 uint32_t cm_model_counter(int ch, int which);
 
+// Next waveform entry in record order, as 32-bit halves of its 64-bit words
+// (at most 66 words, 132 halves). *count is the number of 64-bit words.
+// Request-queue, overwrite and ring drops depend on timing and are not
+// modelled, so the ring holds a subsequence of these entries.
+int cm_model_next_wave(uint32_t *words, int *count);
+
+// Capture figures: which = 0 requests routed, 1 requests routed before the
+// last sample of their window was taken, 2 entries built, 3 requests waiting
+// for their window.
+uint32_t cm_model_wave_count(int which);
+
+// The testbench tells the model that a ring is DRAINING, from responses it
+// holds back itself, because a RING_CTRL.ENABLE = 1 write is then refused.
+void cm_model_ring_draining(int ring, int draining);
+
 // ============================================================================
 // Tree evaluation
 // ============================================================================
