@@ -52,6 +52,21 @@ module cm_tb_axi_mem
   int                error_burst = -1;
   logic        [1:0] error_resp = RESP_SLVERR;
 
+  // Further planned error responses, each used once
+  typedef struct {
+    int         id;
+    int         burst;
+    logic [1:0] resp;
+  } planned_error_t;
+  planned_error_t    planned_errors[$];
+
+  // AW handshakes still allowed, or -1 for no limit; 0 holds AWREADY low
+  int                aw_credit = -1;
+
+  // Response of the burst of a given number on an ID held until released
+  int                b_hold_id = -1;
+  int                b_hold_burst = -1;
+
   // ==========================================================================
   // Statistics
   // ==========================================================================
@@ -68,13 +83,27 @@ module cm_tb_axi_mem
     int unsigned addr;
     int unsigned len;
     logic [1:0]  resp;
+    int unsigned number;
   } burst_t;
 
   typedef struct {
     int unsigned id;
     logic [1:0]  resp;
     longint      due;
+    int unsigned number;
+    bit          held;
   } response_t;
+
+  localparam longint HELD_DUE = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Ring words written and not yet read by the host
+  bit          unread[int unsigned];
+
+  // Burst split per ID: words left in the current entry, next address
+  int unsigned entry_left[2];
+  int unsigned next_addr[2];
+  bit          next_known[2];
+  int unsigned entries_started[2];
 
   burst_t    aw_queue[$];
   response_t b_queue [$];
@@ -93,6 +122,50 @@ module cm_tb_axi_mem
     error_id    = id;
     error_burst = burst;
     error_resp  = resp;
+  endfunction
+
+  function automatic void add_error(int id, int burst, logic [1:0] resp);
+    planned_error_t planned;
+    planned.id    = id;
+    planned.burst = burst;
+    planned.resp  = resp;
+    planned_errors.push_back(planned);
+  endfunction
+
+  function automatic void hold_response(int id, int burst);
+    b_hold_id    = id;
+    b_hold_burst = burst;
+  endfunction
+
+  // Held responses return in order from the next edge on
+  function automatic void release_responses();
+    b_hold_id    = -1;
+    b_hold_burst = -1;
+    foreach (b_queue[index]) begin
+      if (b_queue[index].held) begin
+        b_queue[index].held = 1'b0;
+        b_queue[index].due  = tb_edge + 1;
+      end
+    end
+  endfunction
+
+  function automatic bit response_held();
+    foreach (b_queue[index]) if (b_queue[index].held) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Host read or ring restart: the words may be written again
+  function automatic void forget(int unsigned base, int unsigned size);
+    for (int unsigned addr = base; addr < base + size; addr += 8) begin
+      if (unread.exists(addr >> 3)) unread.delete(addr >> 3);
+    end
+  endfunction
+
+  // The next entry of ring id starts at the given address
+  function automatic void expect_entry(int id, int unsigned addr);
+    entry_left[id] = 0;
+    next_addr[id]  = addr;
+    next_known[id] = 1'b1;
   endfunction
 
   function automatic bit chance(int percent);
@@ -137,6 +210,9 @@ module cm_tb_axi_mem
         b_queue.delete();
         beat       = 0;
         aw_pending = 1'b0;
+        entry_left = '{0, 0};
+        next_known = '{1'b0, 1'b0};
+        unread.delete();
         w_pending  = 1'b0;
         b_pending  = 1'b0;
         foreach (burst_count[id]) burst_count[id] = 0;
@@ -204,10 +280,21 @@ module cm_tb_axi_mem
     burst.len  = int'(awlen);
     burst.resp = RESP_OKAY;
     bytes      = (burst.len + 1) * 8;
+    burst.number = burst_count[id];
     if (id == error_id && int'(burst_count[id]) == error_burst) begin
       burst.resp = error_resp;
       errors_sent++;
     end
+    foreach (planned_errors[index]) begin
+      if (planned_errors[index].id == int'(id)
+          && planned_errors[index].burst == int'(burst_count[id])) begin
+        burst.resp = planned_errors[index].resp;
+        errors_sent++;
+        planned_errors.delete(index);
+        break;
+      end
+    end
+    if (aw_credit > 0) aw_credit--;
     burst_count[id]++;
     bursts++;
 
@@ -261,26 +348,84 @@ module cm_tb_axi_mem
                burst.addr
                ));
     end
-    if (burst.resp == RESP_OKAY) tb_memory[(burst.addr>>3)+beat] = wdata;
+    if (beat == 0 && burst.id < 2) check_split(burst);
+    if (burst.resp == RESP_OKAY) begin
+      int unsigned index;
+      index = (burst.addr >> 3) + beat;
+      if (burst.id < 2 && ring_size[burst.id] != 0) begin
+        if (unread.exists(index)) begin
+          tb_error($sformatf("AXI: ring %0d word at 0x%08h written again before the host read it",
+                             burst.id, 8 * index));
+        end
+        unread[index] = 1'b1;
+      end
+      tb_memory[index] = wdata;
+    end
     beats++;
     if (beat == burst.len) begin
       void'(aw_queue.pop_front());
       beat = 0;
       response.id = burst.id;
       response.resp = burst.resp;
+      response.number = burst.number;
+      response.held = int'(burst.id) == b_hold_id && int'(burst.number) == b_hold_burst;
       response.due = tb_edge + 1 +
           (bdelay_max > 0 ? longint'(prng_range(prng, 0, bdelay_max)) : longint'(0));
+      if (response.held) response.due = HELD_DUE;
       b_queue.push_back(response);
     end else begin
       beat++;
     end
   endfunction
 
+  // Each burst starts where the ring's previous one ended and ends at the
+  // entry's end, after 16 beats, at a 4 KB boundary or at the ring end,
+  // whichever comes first. The first beat of an entry gives its length.
+  function automatic void check_split(burst_t burst);
+    int unsigned id;
+    int unsigned words;
+    int unsigned expected;
+    int unsigned ring_end;
+    id = burst.id;
+    if (next_known[id] && burst.addr != next_addr[id]) begin
+      tb_error($sformatf("AXI: ring %0d burst at 0x%08h, expected at 0x%08h", id, burst.addr,
+                         next_addr[id]));
+    end
+    if (entry_left[id] == 0) begin
+      entries_started[id]++;
+      if (id == 0) words = EVENT_WORDS;
+      else begin
+        words = WAVE_HEADER_WORDS + (int'(wdata[56:48]) + 3) / 4;
+        if (wdata[56:48] == 0 || int'(wdata[56:48]) > CAPTURE_MAX) begin
+          tb_error($sformatf("AXI: waveform entry at 0x%08h gives N = %0d", burst.addr,
+                             wdata[56:48]));
+          words = burst.len + 1;
+        end
+      end
+      entry_left[id] = words;
+    end
+    expected = entry_left[id];
+    if (expected > AXI_MAX_BEATS) expected = AXI_MAX_BEATS;
+    if ((4096 - (burst.addr & 32'hFFF)) / 8 < expected) expected = (4096 - (burst.addr & 32'hFFF)) / 8;
+    ring_end = ring_base[id] + ring_size[id];
+    if (ring_size[id] != 0 && burst.addr < ring_end && (ring_end - burst.addr) / 8 < expected) begin
+      expected = (ring_end - burst.addr) / 8;
+    end
+    if (burst.len + 1 != expected) begin
+      tb_error($sformatf("AXI: ring %0d burst at 0x%08h has %0d beats, the split rule gives %0d",
+                         id, burst.addr, burst.len + 1, expected));
+    end
+    entry_left[id] = entry_left[id] > burst.len + 1 ? entry_left[id] - (burst.len + 1) : 0;
+    next_addr[id] = burst.addr + 8 * (burst.len + 1);
+    if (ring_size[id] != 0 && next_addr[id] >= ring_end) next_addr[id] = ring_base[id];
+    next_known[id] = ring_size[id] != 0;
+  endfunction
+
   // Ready and response for the next edge; BVALID holds until taken
   function automatic void drive_next();
     int outstanding;
     outstanding = aw_queue.size() + b_queue.size();
-    awready = outstanding < outstanding_max && chance(awready_percent);
+    awready = outstanding < outstanding_max && aw_credit != 0 && chance(awready_percent);
     wready = aw_queue.size() > 0 && chance(wready_percent);
     if (!b_pending && b_queue.size() > 0 && b_queue[0].due <= tb_edge + 1) b_pending = 1'b1;
     bvalid = b_pending;

@@ -86,6 +86,8 @@ module cm_tb_ring
     read_ptr = 0;
     cm_tb.u_axi.ring_base[0] = ring_base;
     cm_tb.u_axi.ring_size[0] = ring_size;
+    cm_tb.u_axi.forget(ring_base, ring_size);
+    cm_tb.u_axi.expect_entry(0, ring_base);
     cm_tb.u_apb.write(RING_EVENT + RING_BASE, ring_base);
     cm_tb.u_apb.write(RING_EVENT + RING_SIZE, ring_size);
     cm_tb.u_apb.write(RING_EVENT + RING_RPTR, 0);
@@ -94,6 +96,8 @@ module cm_tb_ring
 
   // Restart after a stop: the block sets its write pointer to the read pointer
   task automatic restart();
+    cm_tb.u_axi.forget(base, size);
+    cm_tb.u_axi.expect_entry(0, base + read_ptr);
     cm_tb.u_apb.write(RING_EVENT + RING_CTRL, 1);
   endtask
 
@@ -108,6 +112,7 @@ module cm_tb_ring
   task automatic consume_body();
     int unsigned write_ptr;
     int unsigned used;
+    int unsigned start_ptr;
     cm_tb.u_apb.read_ok(RING_EVENT + RING_WPTR, write_ptr);
     if (write_ptr >= size || write_ptr % 8 != 0) begin
       tb_error($sformatf("RING_WPTR 0x%0h outside a ring of 0x%0h bytes", write_ptr, size));
@@ -118,6 +123,7 @@ module cm_tb_ring
       tb_error($sformatf("ring holds %0d bytes from 0x%0h to 0x%0h, not whole records", used,
                          read_ptr, write_ptr));
     end
+    start_ptr = read_ptr;
     while (used >= ENTRY_BYTES) begin
       entry_t entry;
       for (int word = 0; word < EVENT_WORDS; word++) begin
@@ -135,6 +141,9 @@ module cm_tb_ring
       used -= ENTRY_BYTES;
     end
     cm_tb.u_apb.write(RING_EVENT + RING_RPTR, read_ptr);
+    for (int unsigned offset = start_ptr; offset != read_ptr; offset = (offset + 8) % size) begin
+      cm_tb.u_axi.forget(base + offset, 8);
+    end
   endtask
 
   // ==========================================================================
