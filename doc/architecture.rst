@@ -32,7 +32,9 @@ cm_arb        1      16 holding slots and the issue register
 cm_tree       1      six levels (cm_tree_level) with node RAMs, leaf-pair RAM,
                      32-entry record memory, leaf sum
 cm_rel        1      16 release queues of 8 entries
-cm_fab        1      event queue of 8 records, histogram queue of 4 hits
+cm_fab        1      event queue of 8 records, histogram queue of 4 hits,
+                     capture request queue of 8, window reader
+                     (cm_fab_wave), staging buffer (cm_fab_stage)
 cm_hist       1      4096 x 24 bin RAM and a three-stage binning pipeline
 cm_dma        1      formatter, two ring writers, shared AXI4 port
 cm_regs       1      APB4 sequencer, registers, counters, latency calculator
@@ -128,10 +130,9 @@ The readback word is fetched right after the write. Its lane 0 is taken from
 the RAM output in the next cycle and the other lanes are held in a register,
 because a capture read in that cycle changes the RAM output afterwards. A
 readback sample is marked valid only when the sample 40 places earlier was
-written, which a fill count from the channel's enable tracks. cm_fab ties the
-capture port off in this release, but the port itself is complete. A capture
-of the word still being gathered returns its old contents, which a capture
-sink must avoid.
+written, which a fill count from the channel's enable tracks. A capture read
+of the word still being gathered returns its old contents, so the reader in
+cm_fab asks only for complete words (section 5.3).
 
 3.4 cm_feat
 -----------
@@ -372,7 +373,72 @@ registers and no ring state depends on them in the same cycle. An order queue
 of 16 bursts sets the W order, and responses are registered before they reach
 the rings.
 
-5.3 Timing
+A ring counts as busy from the take of a burst into the AXI port until its
+response has been passed back, and while any W beat of a taken burst is owed,
+whether the ring runs, is stopped or is disabled. STATUS.IDLE is therefore
+never set while a burst waits for its AW, W or B handshake. cm_regs refuses
+RING_CTRL.ENABLE = 1 while the ring reports DRAINING, and DRAINING covers the
+same bursts, so a restart never finds a response of an earlier burst still to
+come.
+
+5.3 Waveform capture
+--------------------
+
+cm_fab_wave holds the capture requests and reads their windows, and
+cm_fab_stage holds the staging buffer. A request is 128 bits (the header
+fields of section 11.2 of the specification, CAPTURE_LEN and the stamp) and
+waits in a flop FIFO of 8 until it is served or dropped. Only the head is
+evaluated, and its result is used once it has been head for 6 cycles.
+
+The window's place in the pair buffer is computed from the stamp, the
+channel's PRE and the pair stream, so the pulse context through cm_arb and
+cm_tree carries no extra field. In the cycle ending with edge k the pair
+stream shows the sample taken at slot edge k - 1 with its buffer index i, and
+the head's channel c is shown every second cycle. The trigger sample was taken
+at the first slot edge of c after its stamp, and the gate start 2 PRE cycles
+earlier. The head is evaluated in the five register stages listed below.
+
+1. PRE of channel c and the pair stream of pair c / 2 are registered with
+   k - 1.
+2. The gate start's slot edge s_g = stamp + 1 + a - 2 PRE is formed, where
+   a = 1 when stamp and c have the same parity, else 0 (13 bits).
+3. In a cycle that shows channel c, the distance D = ((k - 1 - s_g) mod 8192)
+   / 2 in samples and the index i are registered.
+4. The gate start's index i - D modulo 1024 gives the first word
+   (i - D) / 4 and the start lane l = (i - D) mod 4.
+5. The reach r = D + l counts the samples from lane 0 of the first word to
+   the live sample. The window is complete when r >= (l + N - 1) OR 3, and
+   late when r >= 979 or the channel is not enabled. The reader takes
+   (l + N - 1) / 4 + 1 words.
+
+The first word is rewritten when the sample 4 x 256 + 3 places after its
+lane 0 is written, and a served window is read within WAVE_READ_BOUND = 96
+cycles of the live sample its decision used, so the late limit is
+1027 - 96 / 2 = 979. A late head is dropped at once, without waiting for the
+reader or the staging buffer. No request can therefore be older than about
+2,100 cycles when it reaches the head, and the record arrives within L_min
+of its trigger, so the 13-bit cycle difference of stage 3 never wraps.
+
+A complete head is served when the reader is idle and the staging slot to be
+filled is free. The reader then asks the pair buffer for one word per cycle in
+the channel's capture slots, holding the address until it is taken, and the
+words return two cycles later. Sample word j is formed from lanes l to 3 of
+buffer word j and lanes 0 to l - 1 of buffer word j + 1 when that word
+returns, and the last one is formed after the last return when the window
+ends in its own buffer word. Lanes past sample N - 1 are cleared, and each
+sample word is written to the staging RAM at the slot's base plus j.
+
+The staging buffer has two slots of 64 sample words in one 128 x 64
+one-read one-write RAM, with each slot's header fields in flops. Slots are
+filled and drained in turn. A slot is drained only after its capture is
+complete. Its two header words and then its sample words are issued one per
+cycle into an output queue of four words, counting the word issued in the
+previous cycle, so AXI backpressure reaches no further than the issue. The
+slot is freed when its last sample word is issued. cm_fab reports busy while
+a request waits, a capture is read, a slot is full or the output queue holds
+a word.
+
+5.4 Timing
 ----------
 
 The timing rules of the host side are given in the following table.
@@ -381,8 +447,9 @@ The timing rules of the host side are given in the following table.
 Signal                 Timing rule
 =====================  ========================================================
 run                    loaded at the completion edge of the CTRL write
-fab_regs_drop_*_o      one-cycle pulse per copy that found its queue full, or
-                       per copy routed to the waveform sink
+fab_regs_drop_*_o      one-cycle pulse per copy that found its queue full, and
+                       for the waveform sink per late request, which leaves in
+                       the first cycle without a full-queue drop
 fab_hist_hit_o         accepted by cm_hist at most once every second cycle
 hist_regs_clearing_o   high for the 4096-cycle sweep after reset and after a
                        regs_hist_clear_i pulse, hits then dropped with a
@@ -421,9 +488,10 @@ cm_tree level 5 u_nodes     1       2048 x 25      fakeram7_2048x39      1
 cm_tree u_leaves            1       2048 x 32      fakeram7_2048x39      1
 cm_tree u_records           1       32 x 99        fakeregfile_32x46     3
 cm_hist u_bins              1       4096 x 24      fakeram7_2048x39      2
+cm_fab_stage u_samples      1       128 x 64       fakeregfile_128x64    1
 ==========================  ======  =============  ====================  ======
 
-The design uses 33 macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
+The design uses 34 macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
 are cm_fifo instances in flops.
 
 7 Assertions
@@ -446,10 +514,15 @@ cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
 cm_tree_checker        decision order and depth, model access while idle
 cm_rel_checker         no late decision, no full queue, one strobe at a time
 cm_fab_checker         sink decode, occupancy, one drop per refused copy
+cm_fab_wave_checker    request order, window reads complete and not rewritten,
+                       staged words against the live stream, entry framing,
+                       staging overflow, turns, drop count
 cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads,
                        no update after the sweep of its bin
-cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers
-cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting
+cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers,
+                       quiet bus when not busy, no response across a restart
+cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting,
+                       nothing pending at a restart
 cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================
