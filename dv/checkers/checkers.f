@@ -16,3 +16,4 @@ dv/checkers/cm_front_checker.sv
 dv/checkers/cm_wbuf_checker.sv
 dv/checkers/cm_feat_checker.sv
 dv/checkers/cm_time_checker.sv
+dv/checkers/cm_fab_wave_checker.sv

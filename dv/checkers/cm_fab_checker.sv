@@ -85,11 +85,6 @@ module cm_fab_checker
       route[SINK_HISTOGRAM] && !hist_in_ready
   ));
 
-  assert_wave_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fab_regs_drop_wave_o == $past(
-      route[SINK_WAVEFORM]
-  ));
-
   assert_event_accepted_when_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
@@ -116,13 +111,9 @@ module cm_fab_checker
       fab_hist_hit_o
   ));
 
-  assert_wave_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !fab_dma_wave_o.valid && fab_wbuf_read_o == '0);
-
   assert_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fab_regs_busy_o == (tree_fab_decision_i.valid || event_count != '0 || hist_count != '0));
+    (tree_fab_decision_i.valid || event_count != '0 || hist_count != '0) |-> fab_regs_busy_o);
 
   logic unused_pushes;
   assign unused_pushes = ^{event_push, hist_push, hist_pop};

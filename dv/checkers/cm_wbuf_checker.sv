@@ -147,6 +147,11 @@ module cm_wbuf_checker
     end
   end
 
+  // The capture reader asks only for complete words
+  assert_capture_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wbuf_fab_data_o.ready |-> expected_known);
+
   assert_capture_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wbuf_fab_data_o.valid && known_q[CAPTURE_LATENCY-1] |->
