@@ -15,6 +15,7 @@ module cm_dma_checker
     input logic         [1:0] regs_dma_restart_i,
     input ring_status_t       dma_regs_event_status_o,
     input ring_status_t       dma_regs_wave_status_o,
+    input logic               dma_regs_busy_o,
 
     input logic [  AXI_ID_W-1:0] axi_awid_o,
     input logic [AXI_ADDR_W-1:0] axi_awaddr_o,
@@ -36,7 +37,11 @@ module cm_dma_checker
     input logic                  axi_bready_o,
 
     input logic order_push,
-    input logic order_in_ready
+    input logic order_in_ready,
+
+    input logic [1:0] ring_restart,
+    input logic [1:0] ring_aw_take,
+    input logic [1:0] ring_b_valid
 );
 
   localparam int unsigned ORDER_DEPTH = 64;
@@ -202,6 +207,59 @@ module cm_dma_checker
     b_handshake |-> axi_bid_i < 2 && outstanding_q[axi_bid_i[0]] != 0);
 
   // ==========================================================================
+  // Idle with nothing on the bus
+  // ==========================================================================
+  // A reset of the block alone is allowed while it is idle, so no burst may
+  // then wait for its AW, W or B handshake.
+  assert_idle_bus_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dma_regs_busy_o |-> !axi_awvalid_o && !axi_wvalid_o && !order_waiting
+      && outstanding_q[0] == 0 && outstanding_q[1] == 0);
+
+  // ==========================================================================
+  // Responses never cross a restart
+  // ==========================================================================
+  // Each burst is tagged with its ring's restart count when the AXI port
+  // takes it, and its response, passed to the ring in take order, must
+  // carry the count the ring has then.
+  int unsigned restarts_q [2];
+  int unsigned taken_q    [2][$];
+  logic        [1:0] response_current;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      response_current[r] = taken_q[r].size() != 0 && taken_q[r][0] == restarts_q[r];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < 2; r++) begin
+        restarts_q[r] <= 0;
+        taken_q[r].delete();
+      end
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (ring_b_valid[r] && taken_q[r].size() != 0) begin
+          void'(taken_q[r].pop_front());
+        end
+        if (ring_aw_take[r]) begin
+          taken_q[r].push_back(restarts_q[r]);
+        end
+        if (ring_restart[r]) begin
+          restarts_q[r] <= restarts_q[r] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_ring
+    assert_response_after_restart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_b_valid[r] |-> response_current[r]);
+  end
+
+  // ==========================================================================
   // Write pointers
   // ==========================================================================
   // Outside a restart the write pointer moves only forward by whole event
@@ -251,6 +309,7 @@ bind cm_dma cm_dma_checker u_cm_dma_checker (
     .regs_dma_restart_i     (regs_dma_restart_i),
     .dma_regs_event_status_o(dma_regs_event_status_o),
     .dma_regs_wave_status_o (dma_regs_wave_status_o),
+    .dma_regs_busy_o        (dma_regs_busy_o),
     .axi_awid_o             (axi_awid_o),
     .axi_awaddr_o           (axi_awaddr_o),
     .axi_awlen_o            (axi_awlen_o),
@@ -270,5 +329,8 @@ bind cm_dma cm_dma_checker u_cm_dma_checker (
     .axi_bvalid_i           (axi_bvalid_i),
     .axi_bready_o           (axi_bready_o),
     .order_push             (u_axi.aw_handshake),
-    .order_in_ready         (u_axi.order_in_ready)
+    .order_in_ready         (u_axi.order_in_ready),
+    .ring_restart           ({u_wave_ring.restart, u_event_ring.restart}),
+    .ring_aw_take           (axi_ring_aw_take),
+    .ring_b_valid           (axi_ring_b_valid)
 );

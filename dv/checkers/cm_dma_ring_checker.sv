@@ -31,7 +31,9 @@ module cm_dma_ring_checker
     input logic                          burst_in_ready,
     input logic       [      OWED_W-1:0] owed_q,
     input logic       [  INFLIGHT_W-1:0] inflight_q,
-    input logic       [WAVE_WORDS_W-1:0] split_words_q
+    input logic       [WAVE_WORDS_W-1:0] split_words_q,
+    input logic                          restart,
+    input logic                          draining
 );
 
   // ==========================================================================
@@ -110,6 +112,12 @@ module cm_dma_ring_checker
   assert_accept_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_accept |-> fits);
 
+  // A restart is refused while the ring drains, so it never finds a burst
+  // of the ring in the AXI port or a response still to come
+  assert_restart_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restart |-> !pending_out_valid && owed_q == '0 && !ring_axi_aw_valid_o && !draining);
+
   assert_inflight_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inflight_q[INFLIGHT_W-1]);
 
@@ -140,5 +148,7 @@ bind cm_dma_ring cm_dma_ring_checker #(
     .burst_in_ready     (burst_in_ready),
     .owed_q             (owed_q),
     .inflight_q         (inflight_q),
-    .split_words_q      (split_words_q)
+    .split_words_q      (split_words_q),
+    .restart            (restart),
+    .draining           (ring_regs_status_o.draining)
 );
