@@ -219,6 +219,8 @@ module cm_tb;
 
   cm_tb_ring u_ring ();
 
+  cm_tb_wave u_wave ();
+
   cm_tb_test u_test ();
 
   cm_tb_cover u_cover ();

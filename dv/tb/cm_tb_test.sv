@@ -1276,7 +1276,8 @@ module cm_tb_test
     job(JOB_START, "", 1'b0);
   endtask
 
-  `include "dv/tb/cm_tb_test_front.svh"
+  `include "cm_tb_test_front.svh"
+  `include "cm_tb_test_capture.svh"
 
   // ==========================================================================
   // Selection
@@ -1329,6 +1330,17 @@ module cm_tb_test
         cm_tb.cycle_budget = 400000 + longint'(record_target) * 120;
         classification(record_target);
       end
+      "training_capture": begin
+        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
+        training_capture(microseconds);
+      end
+      "capture_windows": capture_windows();
+      "capture_overwrite": capture_overwrite();
+      "wave_ring_full": wave_ring_full();
+      "wave_ring_error": wave_ring_error();
+      "capture_reset": capture_reset();
+      "idle_aw_pending": idle_aw_pending();
+      "restart_old_b": restart_old_b();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

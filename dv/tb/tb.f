@@ -10,6 +10,8 @@ dv/tb/cm_tb_apb.sv
 dv/tb/cm_tb_axi_mem.sv
 dv/tb/cm_tb_strobes.sv
 dv/tb/cm_tb_ring.sv
+dv/tb/cm_tb_wave.sv
++incdir+dv/tb
 dv/tb/cm_tb_test.sv
 dv/tb/cm_tb_cover.sv
 dv/tb/cm_tb.sv

@@ -1,0 +1,606 @@
+// ============================================================================
+// cm_tb_test_capture.svh : waveform capture and ring handshake tests
+// ============================================================================
+
+  localparam int unsigned WAVE_ADDR           = 32'h0040_0000;
+  localparam int          STATUS_WAVE_STOPPED = 5;
+  localparam int          IRQ_WAVE_ERROR      = 8;
+  localparam int          IRQ_WAVE_DROP       = 9;
+
+  // Class-to-sink tables: every class to both rings, and every class to the
+  // event ring with neutrons and pile-up also captured
+  localparam int unsigned SINKS_BOTH_RINGS = 'h6DB;
+  localparam int unsigned SINKS_TRAINING   = 'h2D9;
+
+  bit wave_host;
+  int wave_host_period;
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+  task automatic capture_sinks(input int ch, input int unsigned table_bits, input int length);
+    cm_tb.u_apb.write(ch_reg(ch, CH_SINKS), table_bits | (int'(length - 1) << 16));
+  endtask
+
+  task automatic wave_host_start(input int period);
+    wave_host_period = period;
+    wave_host        = 1'b1;
+    fork
+      begin
+        while (wave_host) begin
+          cycles(wave_host_period);
+          if (wave_host) cm_tb.u_wave.consume();
+        end
+      end
+    join_none
+  endtask
+
+  task automatic capture_stop(input string label, input bit event_drops, input bit wave_drops);
+    host_stop();
+    wave_host = 1'b0;
+    stop_run(label, event_drops);
+    cm_tb.u_wave.check(label, wave_drops);
+  endtask
+
+  task automatic capture_begin();
+    cm_tb.u_wave.begin_run();
+    start_run();
+  endtask
+
+  // STATUS.IDLE must stay clear for the given number of cycles
+  task automatic idle_clear_for(input int count, input string what);
+    int unsigned status;
+    longint      start;
+    start = cm_tb.edges_total;
+    while (cm_tb.edges_total - start < longint'(count)) begin
+      read_status(status);
+      if (status[STATUS_IDLE]) begin
+        tb_error($sformatf("STATUS.IDLE set while %s", what));
+        break;
+      end
+      cycles(8);
+    end
+  endtask
+
+  task automatic ring_status_wait(input int ring, input int bit_index, input bit level,
+                                  input int limit, input string what);
+    int unsigned value;
+    longint      start;
+    start = cm_tb.edges_total;
+    forever begin
+      cm_tb.u_apb.read_ok(ring + RING_STATUS, value);
+      if (value[bit_index] == level) break;
+      if (cm_tb.edges_total - start > longint'(limit)) begin
+        tb_error($sformatf("%s: RING_STATUS 0x%02h after %0d cycles", what, value, limit));
+        break;
+      end
+      cycles(4);
+    end
+  endtask
+
+  // Waits until the AXI port offers an AW of the given ID that is not taken
+  task automatic aw_waiting_wait(input int id, input int limit, input string what);
+    longint start;
+    start = cm_tb.edges_total;
+    while (!(cm_tb.awvalid === 1'b1 && int'(cm_tb.awid) == id && cm_tb.awready === 1'b0)) begin
+      if (cm_tb.edges_total - start > longint'(limit)) begin
+        tb_error($sformatf("%s: no AW of ID %0d waiting within %0d cycles", what, id, limit));
+        break;
+      end
+      @(posedge cm_tb.clk);
+    end
+  endtask
+
+  task automatic capture_figures(input string label, input longint edges, input longint beats);
+    $display("CAPTURE %s: %0d requests routed and %0d entries built since reset, %0d written (%0d bytes), %0d missing (FAB_DROP_WAVE %0d, RING_DROPS %0d), %0d windows unfinished at their decision",
+             label, cm_tb.u_wave.model_count(0), cm_tb.u_wave.model_count(2),
+             cm_tb.u_wave.matched, cm_tb.u_wave.bytes_matched, cm_tb.u_wave.missing,
+             cm_tb.u_wave.fab_drops, cm_tb.u_wave.ring_drops, cm_tb.u_wave.model_count(1));
+    if (edges > 0) begin
+      $display("CAPTURE %s: %0d AXI W beats in %0d cycles of pulses, %0.1f%% of the write channel",
+               label, beats, edges, 100.0 * real'(beats) / real'(edges));
+    end
+  endtask
+
+  // ==========================================================================
+  // Training capture at the sustained rate
+  // ==========================================================================
+  task automatic training_capture(input int microseconds);
+    longint start_edges;
+    longint start_beats;
+    longint edges;
+    longint beats;
+    boot();
+    generator_defaults();
+    pg_set(-1, "amp_min", 200.0);
+    pg_set(-1, "amp_max", 4000.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    load_random_model(32);
+    safe_latency();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_sinks(ch, SINKS_TRAINING, 64);
+    cm_tb.u_ring.configure(RING_ADDR, 'h40000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h80000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 80, 80, 8);
+    capture_begin();
+    host_start(8000);
+    wave_host_start(8000);
+    samples(80);
+    start_edges = cm_tb.edges_total;
+    start_beats = longint'(cm_tb.u_axi.beats);
+    pg_set(-1, "rate_cps", 1.0e6);
+    cycles(int'(longint'(microseconds) * 53333 / 100));
+    pg_set(-1, "rate_cps", 0.0);
+    edges = cm_tb.edges_total - start_edges;
+    beats = longint'(cm_tb.u_axi.beats) - start_beats;
+    samples(600);
+    capture_stop("training_capture", 1'b1, 1'b1);
+    capture_figures("training_capture", edges, beats);
+    if (cm_tb.u_wave.matched == 0) tb_error("training_capture: no waveform entry was written");
+  endtask
+
+  // ==========================================================================
+  // Window lengths and pre-trigger settings
+  // ==========================================================================
+  // At T = 1, short gates and L = LATENCY_MIN the decision of a 256-sample
+  // window arrives before the window's last sample is taken.
+  task automatic capture_windows();
+    int          lengths[8] = '{1, 256, 1, 256, 3, 6, 129, 64};
+    int          pres[8] = '{0, 16, 16, 0, 8, 0, 16, 4};
+    int unsigned minimum;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h00FF);
+    for (int ch = 0; ch < 8; ch++) begin
+      cm_tb.u_apb.write(ch_reg(ch, CH_GATE0), (4 << 24) | (24 << 16) | (8 << 8) | pres[ch]);
+      cm_tb.u_apb.write(ch_reg(ch, CH_GATE1), 'h80000A06);
+      capture_sinks(ch, SINKS_BOTH_RINGS, lengths[ch]);
+    end
+    // Channel 7 with inverted pulses, whose samples are captured as taken
+    cm_tb.u_apb.write(ch_reg(7, CH_CTRL), 'h243);
+    pg_set(7, "polarity", 1.0);
+    pg_set(7, "baseline", 15000.0);
+    load_model("model_one_tree.apb");
+    wait_calc();
+    cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
+    cm_tb.u_apb.write(REG_LATENCY, minimum);
+    latency = int'(minimum);
+    tb_note($sformatf("capture_windows: LATENCY %0d, T %0d", latency, tree_count));
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 2);
+    capture_begin();
+    host_start(6000);
+    wave_host_start(6000);
+    samples(80);
+    // Saturated pulses in rounds 3 and 6, underruns inside the windows of
+    // channels 1 and 6 in rounds 4 and 8, and channel 5 at 256 samples from
+    // round 7 on
+    for (int round = 0; round < 10; round++) begin
+      for (int ch = 0; ch < 8; ch++) begin
+        fire(ch, 1.0 + prng_range(prng, 0, 150), round % 3 == 0 && round > 0 && ch < 4 ? 20000.0 : amplitude(300, 6000), coin());
+      end
+      if (round == 4 || round == 8) begin
+        samples(200);
+        cm_tb.u_adc.inject_underrun(1);
+        cm_tb.u_adc.inject_underrun(6);
+        samples(600);
+      end else begin
+        samples(800);
+      end
+      if (round == 6) capture_sinks(5, SINKS_BOTH_RINGS, 256);
+    end
+    capture_stop("capture_windows", 1'b0, 1'b0);
+    capture_figures("capture_windows", 0, 0);
+    if (cm_tb.u_wave.model_count(1) == 0) begin
+      tb_error("capture_windows: no window was unfinished when its decision arrived");
+    end
+    if (cm_tb.u_wave.matched < 80) begin
+      tb_error($sformatf("capture_windows: %0d entries written, 80 pulses fired", cm_tb.u_wave.matched));
+    end
+    tb_note($sformatf("capture_windows: %0d captured samples saturated, %0d repeated",
+                      cm_tb.u_wave.saturated_matched, cm_tb.u_wave.repeated_matched));
+    if (cm_tb.u_wave.saturated_matched == 0 || cm_tb.u_wave.repeated_matched == 0) begin
+      tb_error("capture_windows: no captured sample with a saturation or repeat mark");
+    end
+  endtask
+
+  // ==========================================================================
+  // Window overwritten while waiting
+  // ==========================================================================
+  // AWREADY is held low while six 256-sample captures are requested. The two
+  // staging entries take the first two, and the other four wait until their
+  // windows are more than 1,024 samples old, so each is dropped at its start.
+  task automatic capture_overwrite();
+    int unsigned value;
+    int unsigned bursts_before;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    capture_sinks(0, SINKS_BOTH_RINGS, 256);
+    capture_sinks(1, SINKS_BOTH_RINGS, 256);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 2);
+    capture_begin();
+    host_start(6000);
+    wave_host_start(6000);
+    samples(80);
+
+    // Flowing port
+    fire(0, 1.0, amplitude(500, 5000), coin());
+    samples(400);
+    fire(1, 1.0, amplitude(500, 5000), coin());
+    samples(400 + latency / 2 + 600);
+
+    // Stalled port
+    cm_tb.u_axi.aw_credit = 0;
+    bursts_before = cm_tb.u_axi.bursts;
+    for (int index = 0; index < 6; index++) begin
+      fire(index % 2, 1.0, amplitude(500, 5000), coin());
+      samples(300);
+    end
+    cycles(14000 - 6 * 600);
+    read_status(value);
+    if (value[STATUS_IDLE]) tb_error("capture_overwrite: STATUS.IDLE set with the port stalled");
+    if (cm_tb.u_axi.bursts != bursts_before) begin
+      tb_error("capture_overwrite: a burst was taken with AWREADY held low");
+    end
+    cm_tb.u_axi.aw_credit = -1;
+    samples(3000);
+
+    capture_stop("capture_overwrite", 1'b0, 1'b1);
+    capture_figures("capture_overwrite", 0, 0);
+    if (cm_tb.u_wave.fab_drops != 4 || cm_tb.u_wave.ring_drops != 0) begin
+      tb_error($sformatf("capture_overwrite: FAB_DROP_WAVE %0d and RING_DROPS %0d, expected 4 and 0",
+                         cm_tb.u_wave.fab_drops, cm_tb.u_wave.ring_drops));
+    end
+    if (cm_tb.u_wave.matched != 4) begin
+      tb_error($sformatf("capture_overwrite: %0d entries written, expected the 4 not overwritten",
+                         cm_tb.u_wave.matched));
+    end
+
+    // Sixteen requests at once behind the stalled port: two are staged, and
+    // the rest find the request queue full or wait until overwritten
+    enable_channels('1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) capture_sinks(ch, SINKS_BOTH_RINGS, 256);
+    safe_latency();
+    capture_begin();
+    host_start(6000);
+    wave_host_start(6000);
+    samples(80);
+    cm_tb.u_axi.aw_credit = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) fire(ch, 1.0 + ch, amplitude(500, 5000), coin());
+    cycles(12000);
+    cm_tb.u_axi.aw_credit = -1;
+    samples(3000);
+    capture_stop("capture_overwrite queue full", 1'b1, 1'b1);
+    capture_figures("capture_overwrite queue full", 0, 0);
+    if (cm_tb.u_wave.matched != 2 || cm_tb.u_wave.fab_drops != 14) begin
+      tb_error($sformatf("capture_overwrite queue full: %0d entries written and FAB_DROP_WAVE %0d, expected 2 and 14",
+                         cm_tb.u_wave.matched, cm_tb.u_wave.fab_drops));
+    end
+  endtask
+
+  // ==========================================================================
+  // Waveform ring full
+  // ==========================================================================
+  task automatic wave_ring_full();
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h000F);
+    for (int ch = 0; ch < 4; ch++) capture_sinks(ch, SINKS_BOTH_RINGS, 64);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h400);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 8);
+    capture_begin();
+    host_start(5000);
+    wave_host_start(3000);
+    samples(80);
+    for (int index = 0; index < 120; index++) begin
+      fire(index % 4, 1.0, amplitude(300, 5000), coin());
+      samples(prng_range(prng, 60, 90));
+    end
+    capture_stop("wave_ring_full", 1'b0, 1'b1);
+    capture_figures("wave_ring_full", 0, 0);
+    if (cm_tb.u_wave.ring_drops == 0) tb_error("wave_ring_full: the waveform ring never filled");
+    if (cm_tb.u_wave.matched == 0) tb_error("wave_ring_full: no waveform entry was written");
+    expect_irq_bits(1 << IRQ_WAVE_DROP, "wave_ring_full");
+  endtask
+
+  // ==========================================================================
+  // Error responses in the middle of a capture
+  // ==========================================================================
+  task automatic wave_ring_error();
+    int unsigned value;
+    logic [1:0]  responses[2] = '{2'b10, 2'b11};
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h000F);
+    for (int ch = 0; ch < 4; ch++) capture_sinks(ch, SINKS_BOTH_RINGS, 256);
+    load_model("model_one_tree.apb");
+    safe_latency();
+
+    // Entries of 66 words from 128 bytes below a 4 KB boundary take five
+    // bursts each, so burst 12 of a run lies inside its third entry
+    cm_tb.u_ring.configure(RING_ADDR, 'h8000);
+    cm_tb.u_wave.configure(WAVE_ADDR + 'hF80, 'h8000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 60, 60, 10);
+
+    for (int run = 0; run < 3; run++) begin
+      string label;
+      label = $sformatf("wave_ring_error run %0d", run);
+      if (run < 2) cm_tb.u_axi.add_error(1, int'(cm_tb.u_axi.burst_count[1]) + 12, responses[run]);
+      capture_begin();
+      host_start(6000);
+      wave_host_start(6000);
+      samples(80);
+      for (int index = 0; index < 12; index++) begin
+        fire(index % 4, 1.0, amplitude(300, 5000), coin());
+        samples(prng_range(prng, 150, 250));
+      end
+      if (run < 2) begin
+        cm_tb.u_apb.read_ok(RING_WAVE + RING_STATUS, value);
+        if (!value[RING_ST_STOPPED]) begin
+          tb_error($sformatf("%s: waveform RING_STATUS 0x%02h not STOPPED", label, value));
+        end
+        if (value[5:4] != responses[run]) begin
+          tb_error($sformatf("%s: waveform RING_STATUS error response %0d, expected %0d", label,
+                             value[5:4], responses[run]));
+        end
+        cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+        if (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED]) begin
+          tb_error($sformatf("%s: event RING_STATUS 0x%02h, the event ring must keep running",
+                             label, value));
+        end
+        cm_tb.u_apb.read_ok(REG_STATUS, value);
+        if (!value[STATUS_WAVE_STOPPED]) tb_error($sformatf("%s: STATUS.WAVE_STOPPED clear", label));
+        expect_irq_bits(1 << IRQ_WAVE_ERROR, label);
+      end
+      capture_stop(label, 1'b0, run < 2);
+      if (run < 2) begin
+        if (cm_tb.u_wave.ring_drops == 0) tb_error($sformatf("%s: nothing was dropped", label));
+        if (cm_tb.u_wave.matched == 0) tb_error($sformatf("%s: nothing was written before the error", label));
+        cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_WAVE_ERROR);
+        cm_tb.u_wave.restart();
+        cm_tb.u_apb.read_ok(RING_WAVE + RING_STATUS, value);
+        if (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED]) begin
+          tb_error($sformatf("%s: waveform RING_STATUS 0x%02h after the restart", label, value));
+        end
+        cm_tb.u_apb.read_ok(RING_WAVE + RING_WPTR, value);
+        if (value != cm_tb.u_wave.read_ptr) begin
+          tb_error($sformatf("%s: waveform RING_WPTR 0x%0h after the restart, RING_RPTR 0x%0h",
+                             label, value, cm_tb.u_wave.read_ptr));
+        end
+      end
+    end
+    if (cm_tb.u_axi.errors_sent != 2) begin
+      tb_error($sformatf("wave_ring_error: %0d error responses sent, 2 planned", cm_tb.u_axi.errors_sent));
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset with captures in flight
+  // ==========================================================================
+  task automatic capture_reset();
+    for (int pass = 0; pass < 2; pass++) begin
+      boot();
+      generator_defaults();
+      cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+      cm_tb.u_adc.start();
+      enable_channels(16'h0003);
+      capture_sinks(0, SINKS_BOTH_RINGS, 128);
+      capture_sinks(1, SINKS_BOTH_RINGS, 128);
+      load_model("model_one_tree.apb");
+      safe_latency();
+      cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+      cm_tb.u_wave.configure(WAVE_ADDR, 'h10000);
+      cm_tb.u_axi.configure_delays(prng_next(prng), 40, 40, 20);
+      capture_begin();
+      samples(80);
+      if (pass == 0) begin
+        longint start;
+        pg_set(0, "rate_cps", 2.0e6);
+        pg_set(1, "rate_cps", 2.0e6);
+        samples(3000);
+        start = cm_tb.edges_total;
+        while (!(cm_tb.u_axi.beat != 0 && cm_tb.u_axi.aw_queue.size() > 0
+                 && cm_tb.u_axi.aw_queue[0].id == 1) && cm_tb.edges_total - start < 20000) begin
+          @(posedge cm_tb.clk);
+        end
+        if (cm_tb.u_axi.beat == 0) tb_error("capture_reset: no waveform burst part way through");
+        tb_note($sformatf("reset with %0d waveform bursts accepted, beat %0d of the current one, %0d requests routed",
+                          cm_tb.u_axi.burst_count[1], cm_tb.u_axi.beat, cm_tb.u_wave.model_count(0)));
+        cm_tb.u_adc.drive_in_reset = 1'b1;
+        cm_tb.apply_reset(40);
+        cm_tb.u_adc.drive_in_reset = 1'b0;
+        pg_set(-1, "rate_cps", 0.0);
+      end else begin
+        host_start(6000);
+        wave_host_start(6000);
+        for (int index = 0; index < 30; index++) begin
+          fire(index % 2, 1.0, amplitude(300, 5000), coin());
+          samples(prng_range(prng, 200, 300));
+        end
+        capture_stop("capture_reset", 1'b0, 1'b0);
+        capture_figures("capture_reset", 0, 0);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // STATUS.IDLE with a burst waiting for AWREADY
+  // ==========================================================================
+  task automatic idle_aw_pending();
+    int unsigned value;
+    int          first;
+    longint      start;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+
+    // Running ring: AW, then W, then B outstanding after RUN is cleared
+    start_run();
+    samples(80);
+    cm_tb.u_axi.aw_credit = 0;
+    fire(0, 1.0, 2000.0, 0);
+    aw_waiting_wait(0, latency + 4000, "idle_aw_pending");
+    cm_tb.u_apb.write(REG_CTRL, 0);
+    idle_clear_for(1000, "the last record's AW waits for AWREADY");
+    cm_tb.u_axi.hold_response(0, int'(cm_tb.u_axi.burst_count[0]));
+    cm_tb.u_axi.aw_credit = -1;
+    start = cm_tb.edges_total;
+    while (!cm_tb.u_axi.response_held() && cm_tb.edges_total - start < 2000) @(posedge cm_tb.clk);
+    if (!cm_tb.u_axi.response_held()) tb_error("idle_aw_pending: the burst's W beats did not complete");
+    idle_clear_for(1000, "the last record's B is held back");
+    cm_tb.u_axi.release_responses();
+    stop_run("idle_aw_pending", 1'b0);
+
+    // Stopped ring: E1 fails while E2's AW waits for AWREADY
+    first = int'(cm_tb.u_axi.burst_count[0]);
+    cm_tb.u_axi.add_error(0, first, 2'b10);
+    cm_tb.u_axi.hold_response(0, first);
+    cm_tb.u_axi.aw_credit = 1;
+    start_run();
+    samples(80);
+    fire(0, 1.0, 2000.0, 0);
+    fire(1, 4.0, 2500.0, 1);
+    start = cm_tb.edges_total;
+    while (!cm_tb.u_axi.response_held() && cm_tb.edges_total - start < longint'(latency) + 4000) begin
+      @(posedge cm_tb.clk);
+    end
+    if (!cm_tb.u_axi.response_held()) tb_error("idle_aw_pending: E1's W beats did not complete");
+    aw_waiting_wait(0, 2000, "idle_aw_pending stopped");
+    cm_tb.u_axi.release_responses();
+    ring_status_wait(RING_EVENT, RING_ST_STOPPED, 1'b1, 2000, "idle_aw_pending stopped");
+    cm_tb.u_apb.write(REG_CTRL, 0);
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+    if (!value[RING_ST_DRAINING]) begin
+      tb_error($sformatf("idle_aw_pending: RING_STATUS 0x%02h not DRAINING with E2 accepted", value));
+    end
+    idle_clear_for(1000, "a stopped ring's accepted burst waits for AWREADY");
+    if (int'(cm_tb.u_axi.burst_count[0]) != first + 1) begin
+      tb_error("idle_aw_pending: E2's AW was taken while AWREADY was held low");
+    end
+    cm_tb.u_axi.aw_credit = -1;
+    stop_run("idle_aw_pending stopped", 1'b1);
+    if (int'(cm_tb.u_axi.burst_count[0]) != first + 2) begin
+      tb_error($sformatf("idle_aw_pending: %0d bursts after E1, expected E2's alone",
+                         int'(cm_tb.u_axi.burst_count[0]) - first - 1));
+    end
+    if (cm_tb.u_ring.missing != 2) begin
+      tb_error($sformatf("idle_aw_pending: %0d records missing, expected E1 and E2", cm_tb.u_ring.missing));
+    end
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_EVENT_ERROR);
+    cm_tb.u_ring.restart();
+  endtask
+
+  // ==========================================================================
+  // Restart refused while an old response is outstanding
+  // ==========================================================================
+  task automatic restart_old_b();
+    int unsigned value;
+    int          first;
+    longint      start;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h4000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    start_run();
+    samples(80);
+
+    // Three records, read, so that the read pointer is not at the base
+    for (int index = 0; index < 3; index++) begin
+      fire(index % 2, 1.0, amplitude(500, 5000), coin());
+      samples(200);
+    end
+    samples(latency / 2 + 200);
+    cm_tb.u_ring.consume();
+
+    // E1 fails, E2's response is held
+    first = int'(cm_tb.u_axi.burst_count[0]);
+    cm_tb.u_axi.add_error(0, first, 2'b10);
+    cm_tb.u_axi.hold_response(0, first + 1);
+    fire(0, 1.0, 2000.0, 0);
+    fire(1, 4.0, 2500.0, 1);
+    start = cm_tb.edges_total;
+    while (!(cm_tb.u_axi.response_held() && cm_tb.u_axi.b_queue.size() == 1)
+           && cm_tb.edges_total - start < longint'(latency) + 4000) begin
+      @(posedge cm_tb.clk);
+    end
+    if (!cm_tb.u_axi.response_held()) tb_error("restart_old_b: E2's W beats did not complete");
+    ring_status_wait(RING_EVENT, RING_ST_STOPPED, 1'b1, 2000, "restart_old_b");
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+    if (!value[RING_ST_DRAINING] || value[5:4] != 2'b10) begin
+      tb_error($sformatf("restart_old_b: RING_STATUS 0x%02h, expected STOPPED, DRAINING and SLVERR", value));
+    end
+
+    // Refused while DRAINING, which the testbench knows from the held response
+    cm_tb.u_wave.model_draining(0, 1'b1);
+    cm_tb.u_apb.write_refused(RING_EVENT + RING_CTRL, 1, 'hF);
+    cycles(300);
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+    if (!value[RING_ST_STOPPED] || !value[RING_ST_DRAINING]) begin
+      tb_error($sformatf("restart_old_b: RING_STATUS 0x%02h after the refused restart", value));
+    end
+
+    // E2's response returns, then the restart is accepted
+    cm_tb.u_axi.release_responses();
+    ring_status_wait(RING_EVENT, RING_ST_DRAINING, 1'b0, 2000, "restart_old_b");
+    cm_tb.u_wave.model_draining(0, 1'b0);
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_WPTR, value);
+    if (value != cm_tb.u_ring.read_ptr) begin
+      tb_error($sformatf("restart_old_b: RING_WPTR 0x%0h moved past uncommitted entries (RING_RPTR 0x%0h)",
+                         value, cm_tb.u_ring.read_ptr));
+    end
+    cm_tb.u_ring.restart();
+    cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
+    if (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED]) begin
+      tb_error($sformatf("restart_old_b: RING_STATUS 0x%02h after the restart", value));
+    end
+    for (int check = 0; check < 2; check++) begin
+      cm_tb.u_apb.read_ok(RING_EVENT + RING_WPTR, value);
+      if (value != cm_tb.u_ring.read_ptr) begin
+        tb_error($sformatf("restart_old_b: RING_WPTR 0x%0h after the restart, RING_RPTR 0x%0h",
+                           value, cm_tb.u_ring.read_ptr));
+      end
+      cycles(200);
+    end
+
+    // Later records land from the read pointer
+    for (int index = 0; index < 6; index++) begin
+      fire(index % 2, 1.0, amplitude(500, 5000), coin());
+      samples(200);
+    end
+    stop_run("restart_old_b", 1'b1);
+    if (cm_tb.u_ring.missing != 2) begin
+      tb_error($sformatf("restart_old_b: %0d records missing, expected E1 and E2", cm_tb.u_ring.missing));
+    end
+    if (cm_tb.u_ring.matched != 9) begin
+      tb_error($sformatf("restart_old_b: %0d records matched, expected 9", cm_tb.u_ring.matched));
+    end
+  endtask
