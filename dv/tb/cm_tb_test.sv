@@ -1336,8 +1336,10 @@ module cm_tb_test
       end
       "capture_windows": capture_windows();
       "capture_overwrite": capture_overwrite();
+      "capture_wait": capture_wait();
       "wave_ring_full": wave_ring_full();
       "wave_ring_error": wave_ring_error();
+      "wave_ring_disable": wave_ring_disable();
       "capture_reset": capture_reset();
       "idle_aw_pending": idle_aw_pending();
       "restart_old_b": restart_old_b();

@@ -4,6 +4,7 @@
 
   localparam int unsigned WAVE_ADDR           = 32'h0040_0000;
   localparam int          STATUS_WAVE_STOPPED = 5;
+  localparam int          IRQ_WAVE_WATERMARK  = 7;
   localparam int          IRQ_WAVE_ERROR      = 8;
   localparam int          IRQ_WAVE_DROP       = 9;
 
@@ -290,6 +291,49 @@
   endtask
 
   // ==========================================================================
+  // Request wait bound
+  // ==========================================================================
+  // With the AXI port always ready and 2 PRE + L_min + W within 1,940
+  // cycles, no capture may be dropped at its start. Eight 256-sample
+  // requests arrive together with PRE = 16 at T = 14, close to that limit,
+  // so the last record leaves the engine late and waits behind seven.
+  task automatic capture_wait();
+    int unsigned minimum;
+    int          wait_bound;
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 1.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      cm_tb.u_apb.write(ch_reg(ch, CH_GATE0), 'h08401010);
+      capture_sinks(ch, SINKS_BOTH_RINGS, 256);
+    end
+    load_random_model(14);
+    safe_latency();
+    cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
+    wait_bound = 2 * 256 + 8 * 110 + 20;
+    tb_note($sformatf("capture_wait: 2 PRE + L_min + W = %0d cycles", 2 * 16 + int'(minimum) + wait_bound));
+    if (2 * 16 + int'(minimum) + wait_bound > 1940) tb_error("capture_wait: settings outside the no-drop condition");
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    capture_begin();
+    host_start(4000);
+    wave_host_start(4000);
+    samples(80);
+    for (int round = 0; round < 6; round++) begin
+      for (int index = 0; index < 8; index++) begin
+        fire(8 * (round % 2) + index, 1.0 + prng_range(prng, 0, 3), amplitude(500, 5000), coin());
+      end
+      samples(1500);
+    end
+    capture_stop("capture_wait", 1'b0, 1'b0);
+    capture_figures("capture_wait", 0, 0);
+  endtask
+
+  // ==========================================================================
   // Waveform ring full
   // ==========================================================================
   task automatic wave_ring_full();
@@ -303,6 +347,8 @@
     safe_latency();
     cm_tb.u_ring.configure(RING_ADDR, 'h10000);
     cm_tb.u_wave.configure(WAVE_ADDR, 'h400);
+    cm_tb.u_apb.write(RING_WAVE + RING_WMARK, 3 * 144);
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 'h1FFF);
     cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 8);
     capture_begin();
     host_start(5000);
@@ -316,7 +362,7 @@
     capture_figures("wave_ring_full", 0, 0);
     if (cm_tb.u_wave.ring_drops == 0) tb_error("wave_ring_full: the waveform ring never filled");
     if (cm_tb.u_wave.matched == 0) tb_error("wave_ring_full: no waveform entry was written");
-    expect_irq_bits(1 << IRQ_WAVE_DROP, "wave_ring_full");
+    expect_irq_bits((1 << IRQ_WAVE_DROP) | (1 << IRQ_WAVE_WATERMARK), "wave_ring_full");
   endtask
 
   // ==========================================================================
@@ -389,6 +435,71 @@
     end
     if (cm_tb.u_axi.errors_sent != 2) begin
       tb_error($sformatf("wave_ring_error: %0d error responses sent, 2 planned", cm_tb.u_axi.errors_sent));
+    end
+  endtask
+
+  // ==========================================================================
+  // Waveform ring disabled and enabled again
+  // ==========================================================================
+  // A disabled ring drops and counts every entry routed to it. A ring
+  // disabled in mid-run finishes its accepted bursts, and re-enabling it
+  // once it is no longer DRAINING restarts it at the read pointer.
+  task automatic wave_ring_disable();
+    int unsigned value;
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    capture_sinks(0, SINKS_BOTH_RINGS, 128);
+    capture_sinks(1, SINKS_BOTH_RINGS, 32);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 8);
+
+    // Never enabled
+    capture_begin();
+    host_start(6000);
+    samples(80);
+    for (int index = 0; index < 10; index++) begin
+      fire(index % 2, 1.0, amplitude(300, 5000), coin());
+      samples(prng_range(prng, 150, 250));
+    end
+    capture_stop("wave_ring_disable never enabled", 1'b0, 1'b1);
+    if (cm_tb.u_wave.ring_drops != 10 || cm_tb.u_wave.fab_drops != 0) begin
+      tb_error($sformatf("wave_ring_disable: RING_DROPS %0d and FAB_DROP_WAVE %0d with the ring disabled, expected 10 and 0",
+                         cm_tb.u_wave.ring_drops, cm_tb.u_wave.fab_drops));
+    end
+
+    // Disabled in mid-run, then enabled again
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h10000);
+    capture_begin();
+    host_start(6000);
+    wave_host_start(6000);
+    samples(80);
+    for (int index = 0; index < 30; index++) begin
+      fire(index % 2, 1.0, amplitude(300, 5000), coin());
+      samples(prng_range(prng, 100, 200));
+      if (index == 9) cm_tb.u_apb.write(RING_WAVE + RING_CTRL, 0);
+      if (index == 19) begin
+        ring_status_wait(RING_WAVE, RING_ST_DRAINING, 1'b0, 4000, "wave_ring_disable");
+        cm_tb.u_apb.read_ok(RING_WAVE + RING_STATUS, value);
+        if (value[RING_ST_ENABLED]) tb_error($sformatf("wave_ring_disable: RING_STATUS 0x%02h after ENABLE = 0", value));
+        cm_tb.u_wave.consume();
+        cm_tb.u_wave.restart();
+        cm_tb.u_apb.read_ok(RING_WAVE + RING_WPTR, value);
+        if (value != cm_tb.u_wave.read_ptr) begin
+          tb_error($sformatf("wave_ring_disable: RING_WPTR 0x%0h after enabling, RING_RPTR 0x%0h", value,
+                             cm_tb.u_wave.read_ptr));
+        end
+      end
+    end
+    capture_stop("wave_ring_disable", 1'b0, 1'b1);
+    capture_figures("wave_ring_disable", 0, 0);
+    if (cm_tb.u_wave.ring_drops == 0) tb_error("wave_ring_disable: nothing dropped while disabled");
+    if (cm_tb.u_wave.matched < 15) begin
+      tb_error($sformatf("wave_ring_disable: %0d entries written of 30", cm_tb.u_wave.matched));
     end
   endtask
 
@@ -491,6 +602,7 @@
     if (!cm_tb.u_axi.response_held()) tb_error("idle_aw_pending: E1's W beats did not complete");
     aw_waiting_wait(0, 2000, "idle_aw_pending stopped");
     cm_tb.u_axi.release_responses();
+    cm_tb.u_axi.hold_response(0, first + 1);
     ring_status_wait(RING_EVENT, RING_ST_STOPPED, 1'b1, 2000, "idle_aw_pending stopped");
     cm_tb.u_apb.write(REG_CTRL, 0);
     cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
@@ -502,6 +614,11 @@
       tb_error("idle_aw_pending: E2's AW was taken while AWREADY was held low");
     end
     cm_tb.u_axi.aw_credit = -1;
+    start = cm_tb.edges_total;
+    while (!cm_tb.u_axi.response_held() && cm_tb.edges_total - start < 2000) @(posedge cm_tb.clk);
+    if (!cm_tb.u_axi.response_held()) tb_error("idle_aw_pending: E2's W beats did not complete");
+    idle_clear_for(1000, "a stopped ring's accepted burst waits for its B");
+    cm_tb.u_axi.release_responses();
     stop_run("idle_aw_pending stopped", 1'b1);
     if (int'(cm_tb.u_axi.burst_count[0]) != first + 2) begin
       tb_error($sformatf("idle_aw_pending: %0d bursts after E1, expected E2's alone",

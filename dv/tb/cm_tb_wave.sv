@@ -112,6 +112,10 @@ module cm_tb_wave
     int unsigned used;
     int unsigned start_ptr;
     cm_tb.u_apb.read_ok(RING_WAVE + RING_WPTR, write_ptr);
+    if (size == 0) begin
+      if (write_ptr != 0) tb_error($sformatf("waveform RING_WPTR 0x%0h of a ring never set up", write_ptr));
+      return;
+    end
     if (write_ptr >= size || write_ptr % 8 != 0) begin
       tb_error($sformatf("waveform RING_WPTR 0x%0h outside a ring of 0x%0h bytes", write_ptr, size));
       return;
