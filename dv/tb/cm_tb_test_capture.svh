@@ -389,7 +389,9 @@
     for (int run = 0; run < 3; run++) begin
       string label;
       label = $sformatf("wave_ring_error run %0d", run);
+      // Run 1 also stops the event ring, on its fourth burst
       if (run < 2) cm_tb.u_axi.add_error(1, int'(cm_tb.u_axi.burst_count[1]) + 12, responses[run]);
+      if (run == 1) cm_tb.u_axi.add_error(0, int'(cm_tb.u_axi.burst_count[0]) + 3, 2'b10);
       capture_begin();
       host_start(6000);
       wave_host_start(6000);
@@ -408,15 +410,23 @@
                              value[5:4], responses[run]));
         end
         cm_tb.u_apb.read_ok(RING_EVENT + RING_STATUS, value);
-        if (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED]) begin
+        if (run == 0 && (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED])) begin
           tb_error($sformatf("%s: event RING_STATUS 0x%02h, the event ring must keep running",
                              label, value));
+        end
+        if (run == 1 && !value[RING_ST_STOPPED]) begin
+          tb_error($sformatf("%s: event RING_STATUS 0x%02h not STOPPED", label, value));
         end
         cm_tb.u_apb.read_ok(REG_STATUS, value);
         if (!value[STATUS_WAVE_STOPPED]) tb_error($sformatf("%s: STATUS.WAVE_STOPPED clear", label));
         expect_irq_bits(1 << IRQ_WAVE_ERROR, label);
       end
-      capture_stop(label, 1'b0, run < 2);
+      capture_stop(label, run == 1, run < 2);
+      if (run == 1) begin
+        if (cm_tb.u_ring.missing == 0) tb_error($sformatf("%s: no event record was dropped", label));
+        cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_EVENT_ERROR);
+        cm_tb.u_ring.restart();
+      end
       if (run < 2) begin
         if (cm_tb.u_wave.ring_drops == 0) tb_error($sformatf("%s: nothing was dropped", label));
         if (cm_tb.u_wave.matched == 0) tb_error($sformatf("%s: nothing was written before the error", label));
@@ -433,8 +443,8 @@
         end
       end
     end
-    if (cm_tb.u_axi.errors_sent != 2) begin
-      tb_error($sformatf("wave_ring_error: %0d error responses sent, 2 planned", cm_tb.u_axi.errors_sent));
+    if (cm_tb.u_axi.errors_sent != 3) begin
+      tb_error($sformatf("wave_ring_error: %0d error responses sent, 3 planned", cm_tb.u_axi.errors_sent));
     end
   endtask
 
