@@ -371,8 +371,9 @@ package cm_pkg;
   localparam int unsigned WBUF_WORD_ADDR_W = 8;
   localparam int unsigned WAVE_WORDS_W = 7;
 
-  // Capture read accepted at edge a returns its word at edge a + 2
-  localparam int unsigned WBUF_CAPTURE_LATENCY = 2;
+  // Capture read accepted at edge a returns its word in the cycle ending
+  // with edge a + 1
+  localparam int unsigned WBUF_CAPTURE_LATENCY = 1;
 
   typedef struct packed {
     logic                        valid;
@@ -380,11 +381,12 @@ package cm_pkg;
     logic [WBUF_WORD_ADDR_W-1:0] addr;
   } wbuf_read_t;
 
+  // Both channel macros' outputs, of which the reader takes the one of odd
   typedef struct packed {
-    logic                  ready;
-    logic                  valid;
-    logic                  odd;
-    logic [AXI_DATA_W-1:0] data;
+    logic                        ready;
+    logic                        valid;
+    logic                        odd;
+    logic [1:0][AXI_DATA_W-1:0] data;
   } wbuf_data_t;
 
   typedef struct packed {

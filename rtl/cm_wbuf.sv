@@ -204,21 +204,17 @@ module cm_wbuf
   // ==========================================================================
   // Capture return
   // ==========================================================================
-  // Data comes back two cycles after acceptance: one for the macro read, one
-  // for the output register.
-  logic                  capture_read_q;
-  logic                  capture_odd_q;
-  logic                  capture_valid_q;
-  logic                  capture_data_odd_q;
-  logic [AXI_DATA_W-1:0] capture_data_q;
+  // Both macro outputs go out unregistered in the cycle after acceptance, and
+  // the shared reader in cm_fab selects and registers one, so no pair holds a
+  // copy or a multiplexer for it.
+  logic capture_read_q;
+  logic capture_odd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_read_q  <= 1'b0;
-      capture_valid_q <= 1'b0;
+      capture_read_q <= 1'b0;
     end else begin
-      capture_read_q  <= |capture_take;
-      capture_valid_q <= capture_read_q;
+      capture_read_q <= |capture_take;
     end
   end
 
@@ -226,16 +222,12 @@ module cm_wbuf
     if (|capture_take) begin
       capture_odd_q <= fab_wbuf_read_i.odd;
     end
-    if (capture_read_q) begin
-      capture_data_odd_q <= capture_odd_q;
-      capture_data_q     <= ram_rdata[capture_odd_q];
-    end
   end
 
   assign wbuf_fab_data_o.ready = |capture_take;
-  assign wbuf_fab_data_o.valid = capture_valid_q;
-  assign wbuf_fab_data_o.odd   = capture_data_odd_q;
-  assign wbuf_fab_data_o.data  = capture_data_q;
+  assign wbuf_fab_data_o.valid = capture_read_q;
+  assign wbuf_fab_data_o.odd   = capture_odd_q;
+  assign wbuf_fab_data_o.data  = ram_rdata;
 
   logic unused_sample;
   assign unused_sample = adc_wbuf_sample_i.age_two;
