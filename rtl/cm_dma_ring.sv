@@ -257,6 +257,28 @@ module cm_dma_ring
   assign offset_next = wrap ? '0 : split_offset_q + AXI_ADDR_W'(WORD_BYTES);
   assign entry_words = head ? src_ring_word_i.words : split_words_q;
 
+  // The restart address and room to the ring end are registered from the
+  // configuration and loaded in the cycle after the restart, because a
+  // 32-bit add straight from the registers of cm_regs does not fit the cycle
+  // with the split pointer's multiplexer. No word is placed then, as the
+  // space check settles for SPACE_LATENCY cycles after a restart.
+  logic [AXI_ADDR_W-1:0] restart_addr_q;
+  logic [AXI_ADDR_W-1:0] restart_to_end_q;
+  logic                  restart_load_q;
+
+  always_ff @(posedge clk_i) begin
+    restart_addr_q   <= base + read_ptr;
+    restart_to_end_q <= size - read_ptr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_load_q <= 1'b0;
+    end else begin
+      restart_load_q <= restart;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_offset_q     <= '0;
@@ -267,11 +289,12 @@ module cm_dma_ring
       split_words_q      <= '0;
     end else if (restart) begin
       split_offset_q     <= read_ptr;
-      split_addr_q       <= base + read_ptr;
-      split_to_end_q     <= WORD_ADDR_W'((size - read_ptr) >> WORD_SHIFT);
       split_beat_q       <= '0;
       split_burst_addr_q <= '0;
       split_words_q      <= '0;
+    end else if (restart_load_q) begin
+      split_addr_q   <= restart_addr_q;
+      split_to_end_q <= WORD_ADDR_W'(restart_to_end_q >> WORD_SHIFT);
     end else if (word_write) begin
       split_offset_q <= offset_next;
       split_addr_q   <= wrap ? base : split_addr_q + AXI_ADDR_W'(WORD_BYTES);
