@@ -33,6 +33,7 @@ module cm_dma_ring_checker
     input logic       [  INFLIGHT_W-1:0] inflight_q,
     input logic       [WAVE_WORDS_W-1:0] split_words_q,
     input logic                          restart,
+    input logic                          restart_load_q,
     input logic                          draining
 );
 
@@ -118,6 +119,11 @@ module cm_dma_ring_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     restart |-> !pending_out_valid && owed_q == '0 && !ring_axi_aw_valid_o && !draining);
 
+  // The split pointer takes the restart address a cycle late, before any word
+  assert_restart_load_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (restart || restart_load_q) |-> !word_write);
+
   assert_inflight_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inflight_q[INFLIGHT_W-1]);
 
@@ -150,5 +156,6 @@ bind cm_dma_ring cm_dma_ring_checker #(
     .inflight_q         (inflight_q),
     .split_words_q      (split_words_q),
     .restart            (restart),
+    .restart_load_q     (restart_load_q),
     .draining           (ring_regs_status_o.draining)
 );

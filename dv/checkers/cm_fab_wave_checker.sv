@@ -31,12 +31,13 @@ module cm_fab_wave_checker
     input logic               drop_late,
     input logic               read_busy_q,
     input logic               stage_room,
-    input logic               complete_5_q,
+    input logic               complete_6_q,
     input logic [        3:0] late_pending_q,
     input logic               late_emit,
 
     // Pair buffer reads
     input wbuf_read_t [NUM_PAIRS-1:0] fab_wbuf_read_o,
+    input wbuf_data_t [NUM_PAIRS-1:0] wbuf_fab_data_i,
     input logic                       read_take,
 
     // Staging
@@ -300,6 +301,13 @@ module cm_fab_wave_checker
   assert_serve_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) serve |-> serve_in_time);
 
+  // The predicted capture slot is the pair buffer's own
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    assert_slot_predicted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_wbuf_read_o[pair].valid |-> wbuf_fab_data_i[pair].ready);
+  end
+
   assert_read_next_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_take |-> read_at_word && read_counted);
 
@@ -338,7 +346,7 @@ module cm_fab_wave_checker
   // ==========================================================================
   assert_turn_served :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    serve |-> !read_busy_q && stage_room && complete_5_q && !drop_late);
+    serve |-> !read_busy_q && stage_room && complete_6_q && !drop_late);
 
   assert_pop_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop == (serve || drop_late));
@@ -388,20 +396,21 @@ bind cm_fab cm_fab_wave_checker u_cm_fab_wave_checker (
     .time_fab_cycle_i    (time_fab_cycle_i),
     .adc_fab_sample_i    (adc_fab_sample_i),
     .regs_fab_channel_i  (regs_fab_channel_i),
-    .route               (route[SINK_WAVEFORM]),
+    .route               (u_wave.arrival_valid_q),
     .request_room        (u_wave.request_room),
-    .request_header      (u_wave.request_in.header),
-    .request_stamp       (u_wave.request_in.stamp),
+    .request_header      (u_wave.arrival_q.header),
+    .request_stamp       (u_wave.arrival_q.stamp),
     .head_pop            (u_wave.head_pop),
     .head_header         (u_wave.head.header),
     .serve               (u_wave.serve),
     .drop_late           (u_wave.drop_late),
     .read_busy_q         (u_wave.read_busy_q),
     .stage_room          (u_wave.stage_wave_room_i),
-    .complete_5_q        (u_wave.complete_5_q),
+    .complete_6_q        (u_wave.complete_6_q),
     .late_pending_q      (u_wave.late_pending_q),
     .late_emit           (u_wave.late_emit),
     .fab_wbuf_read_o     (fab_wbuf_read_o),
+    .wbuf_fab_data_i     (wbuf_fab_data_i),
     .read_take           (u_wave.read_take),
     .stage_write         (u_wave.wave_stage_write_o),
     .stage_index         (u_wave.wave_stage_index_o),

@@ -17,7 +17,7 @@ module cm_wbuf_checker
 );
 
   localparam int unsigned FRAME = 8;
-  localparam int unsigned CAPTURE_LATENCY = 2;
+  localparam int unsigned CAPTURE_LATENCY = WBUF_CAPTURE_LATENCY;
 
   // ==========================================================================
   // Live stream delayed by the readback delay
@@ -133,12 +133,14 @@ module cm_wbuf_checker
     if (!rst_ni) begin
       known_q <= '0;
     end else begin
-      known_q <= {known_q[CAPTURE_LATENCY-2:0], wbuf_fab_data_o.ready && expected_known};
+      for (int stage = CAPTURE_LATENCY - 1; stage > 0; stage--) known_q[stage] <= known_q[stage-1];
+      known_q[0] <= wbuf_fab_data_o.ready && expected_known;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    expected_q <= {expected_q[CAPTURE_LATENCY-2:0], expected_word};
+    for (int stage = CAPTURE_LATENCY - 1; stage > 0; stage--) expected_q[stage] <= expected_q[stage-1];
+    expected_q[0] <= expected_word;
     if (adc_wbuf_sample_i.valid) begin
       shadow_q[adc_wbuf_sample_i.odd][adc_wbuf_sample_i.index] <= {
         adc_wbuf_sample_i.repeated, adc_wbuf_sample_i.saturated, adc_wbuf_sample_i.code
@@ -155,7 +157,7 @@ module cm_wbuf_checker
   assert_capture_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wbuf_fab_data_o.valid && known_q[CAPTURE_LATENCY-1] |->
-      wbuf_fab_data_o.data == expected_q[CAPTURE_LATENCY-1]);
+      wbuf_fab_data_o.data[wbuf_fab_data_o.odd] == expected_q[CAPTURE_LATENCY-1]);
 
   logic [CAPTURE_LATENCY-1:0] taken_q;
   logic [CAPTURE_LATENCY-1:0] taken_odd_q;
@@ -164,12 +166,14 @@ module cm_wbuf_checker
     if (!rst_ni) begin
       taken_q <= '0;
     end else begin
-      taken_q <= {taken_q[CAPTURE_LATENCY-2:0], wbuf_fab_data_o.ready};
+      for (int stage = CAPTURE_LATENCY - 1; stage > 0; stage--) taken_q[stage] <= taken_q[stage-1];
+      taken_q[0] <= wbuf_fab_data_o.ready;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    taken_odd_q <= {taken_odd_q[CAPTURE_LATENCY-2:0], fab_wbuf_read_i.odd};
+    for (int stage = CAPTURE_LATENCY - 1; stage > 0; stage--) taken_odd_q[stage] <= taken_odd_q[stage-1];
+    taken_odd_q[0] <= fab_wbuf_read_i.odd;
   end
 
   assert_capture_return :
