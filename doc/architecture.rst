@@ -222,7 +222,8 @@ wbuf_feat_readback_o   in cycle c, the sample of the same channel READ_DELAY =
                        40 samples before the one on the pair stream in cycle c,
                        READ_DELAY_CYCLES = 80 cycles after it was live
 wbuf_fab_data_o        ready in the capture slot that accepts the held request,
-                       word valid WBUF_CAPTURE_LATENCY = 2 cycles later
+                       words of both macros valid WBUF_CAPTURE_LATENCY = 1
+                       cycle later, selected and registered in cm_fab
 feat_arb_record_o      valid for one cycle, FEAT_LATENCY = 23 cycles after the
                        readback of the pulse's last long-gate sample
 =====================  ========================================================
@@ -387,8 +388,10 @@ come.
 cm_fab_wave holds the capture requests and reads their windows, and
 cm_fab_stage holds the staging buffer. A request is 128 bits (the header
 fields of section 11.2 of the specification, CAPTURE_LEN and the stamp) and
-waits in a flop FIFO of 8 until it is served or dropped. Only the head is
-evaluated, and its result is used once it has been head for 6 cycles.
+waits in a flop FIFO of 8 until it is served or dropped. A routed record is
+registered with its capture length for one cycle before it enters the FIFO.
+Only the head is evaluated, and its result is used once it has been head for
+8 cycles.
 
 The window's place in the pair buffer is computed from the stamp, the
 channel's PRE and the pair stream, so the pulse context through cm_arb and
@@ -396,20 +399,22 @@ cm_tree carries no extra field. In the cycle ending with edge k the pair
 stream shows the sample taken at slot edge k - 1 with its buffer index i, and
 the head's channel c is shown every second cycle. The trigger sample was taken
 at the first slot edge of c after its stamp, and the gate start 2 PRE cycles
-earlier. The head is evaluated in the five register stages listed below.
+earlier. The head is evaluated in the seven register stages listed below.
 
-1. PRE of channel c and the pair stream of pair c / 2 are registered with
-   k - 1.
-2. The gate start's slot edge s_g = stamp + 1 + a - 2 PRE is formed, where
-   a = 1 when stamp and c have the same parity, else 0 (13 bits).
+0. The head's channel, stamp and CAPTURE_LEN are registered.
+1. PRE of channel c, the trigger's slot edge s_t = stamp + 1 + a, where
+   a = 1 when stamp and c have the same parity and 0 otherwise, and the pair
+   stream of pair c / 2 with k - 1 are registered.
+2. The gate start's slot edge s_g = s_t - 2 PRE is formed (13 bits).
 3. In a cycle that shows channel c, the distance D = ((k - 1 - s_g) mod 8192)
    / 2 in samples and the index i are registered.
 4. The gate start's index i - D modulo 1024 gives the first word
    (i - D) / 4 and the start lane l = (i - D) mod 4.
 5. The reach r = D + l counts the samples from lane 0 of the first word to
-   the live sample. The window is complete when r >= (l + N - 1) OR 3, and
-   late when r >= 979 or the channel is not enabled. The reader takes
-   (l + N - 1) / 4 + 1 words.
+   the live sample, and the span (l + N - 1) OR 3 from there to lane 3 of the
+   last word. The reader takes (l + N - 1) / 4 + 1 words.
+6. The window is complete when r >= span, and late when r >= 979 or the
+   channel is not enabled.
 
 The first word is rewritten when the sample 4 x 256 + 3 places after its
 lane 0 is written, and a served window is read within WAVE_READ_BOUND = 96
@@ -420,9 +425,14 @@ reader or the staging buffer. No request can therefore be older than about
 of its trigger, so the 13-bit cycle difference of stage 3 never wraps.
 
 A complete head is served when the reader is idle and the staging slot to be
-filled is free. The reader then asks the pair buffer for one word per cycle in
-the channel's capture slots, holding the address until it is taken, and the
-words return two cycles later. Sample word j is formed from lanes l to 3 of
+filled is free. The reader then asks the pair buffer for one word in every
+capture slot of the channel's macro. It predicts the slots from the pair
+stream a cycle ahead (the macro is written in the cycle that shows the
+channel's lane 3 and read for the feature stream in the next), so the take
+does not wait on the pair buffer's ready. Each word
+comes from the macro output in the next cycle, and cm_fab selects the
+channel's macro and registers the word, so no pair holds a copy or a
+multiplexer for it. Sample word j is formed from lanes l to 3 of
 buffer word j and lanes 0 to l - 1 of buffer word j + 1 when that word
 returns, and the last one is formed after the last return when the window
 ends in its own buffer word. Lanes past sample N - 1 are cleared, and each

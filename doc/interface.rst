@@ -673,47 +673,6 @@ channel is 982 or more samples after sample g. It is never dropped while that
 distance is below 976, and in between it is either served or dropped (order
 free).
 
-11.3 Waveform request wait
---------------------------
-
-The wait of a request is counted from the edge at which its record reaches the
-fabric to the start of its read, with the AXI port always ready. The parts of
-the wait are given in the following table, for a capture of N samples and the
-largest capture length N_max of the channels that route to the waveform sink.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Part
-     - Cycles
-     - Reason
-   * - Last sample of the window
-     - 2 (N - 1 - PRE) + 12
-     - from the trigger sample, with the rest of its buffer word and the
-       evaluation of the queue head
-   * - Read of a capture
-     - 88
-     - 65 buffer words at most, read in six of every eight cycles
-   * - Drain of a staged entry
-     - 110
-     - 66 words, and at most one event burst of 5 beats after each of its at
-       most 7 bursts, with the start of the output pipeline
-   * - Queue
-     - 8 drains
-     - 8 requests, each served when a staging slot is freed
-
-A request is therefore served within W = 2 N_max + 8 x 110 + 20 cycles of its
-record, which is 1,412 cycles for N_max = 256, because the requests ahead of
-it each wait at most for their own last sample and then for one drain. A
-request served while sample g is fewer than 976 samples behind the newest
-sample of its channel is read completely before the buffer word holding
-sample g is rewritten. The record arrives at most L_min - 5 cycles after the
-trigger, so with the AXI port always ready no capture is dropped at its start
-when 2 PRE + L_min + W is at most 1,940 cycles for every channel that routes
-to the waveform sink. A copy that finds eight requests waiting is dropped in
-any case (section 11).
-
 11.2 Waveform entry format
 --------------------------
 
@@ -764,6 +723,47 @@ sample word i / 4 (integer division), bits 16 (i mod 4) + 15 to 16 (i mod 4).
    * - any
      - other bits
      - 0, and so are the unused lanes of the last sample word
+
+11.3 Waveform request wait
+--------------------------
+
+The wait of a request is counted from the edge at which its record reaches the
+fabric to the start of its read, with the AXI port always ready. The parts of
+the wait are given in the following table, for a capture of N samples and the
+largest capture length N_max of the channels that route to the waveform sink.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Part
+     - Cycles
+     - Reason
+   * - Last sample of the window
+     - 2 (N - 1 - PRE) + 14
+     - from the trigger sample, with the rest of its buffer word and the
+       evaluation of the queue head, and at least 10 from the record
+   * - Read of a capture
+     - 89
+     - 65 buffer words at most, read in six of every eight cycles
+   * - Drain of a staged entry
+     - 110
+     - 66 words, and at most one event burst of 5 beats after each of its at
+       most 7 bursts, with the start of the output pipeline
+   * - Queue
+     - 8 drains
+     - 8 requests, each served when a staging slot is freed
+
+A request is therefore served within W = 2 N_max + 8 x 110 + 20 cycles of its
+record, which is 1,412 cycles for N_max = 256, because the requests ahead of
+it each wait at most for their own last sample and then for one drain. A
+request served while sample g is fewer than 976 samples behind the newest
+sample of its channel is read completely before the buffer word holding
+sample g is rewritten. The record arrives at most L_min - 5 cycles after the
+trigger, so with the AXI port always ready no capture is dropped at its start
+when 2 PRE + L_min + W is at most 1,940 cycles for every channel that routes
+to the waveform sink. A copy that finds eight requests waiting is dropped in
+any case (section 11).
 
 12 Rings
 ========
