@@ -418,7 +418,7 @@ module cm_fab_wave
   end
 
   always_ff @(posedge clk_i) begin
-    return_data_q <= wbuf_fab_data_i[read_pair_q].data[read_odd_q];
+    return_data_q <= wbuf_fab_data_i[read_pair_q].data;
   end
 
   assign first_return = received_q == '0;

@@ -381,12 +381,11 @@ package cm_pkg;
     logic [WBUF_WORD_ADDR_W-1:0] addr;
   } wbuf_read_t;
 
-  // Both channel macros' outputs, of which the reader takes the one of odd
   typedef struct packed {
-    logic                        ready;
-    logic                        valid;
-    logic                        odd;
-    logic [1:0][AXI_DATA_W-1:0] data;
+    logic                  ready;
+    logic                  valid;
+    logic                  odd;
+    logic [AXI_DATA_W-1:0] data;
   } wbuf_data_t;
 
   typedef struct packed {

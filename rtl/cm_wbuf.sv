@@ -204,9 +204,8 @@ module cm_wbuf
   // ==========================================================================
   // Capture return
   // ==========================================================================
-  // Both macro outputs go out unregistered in the cycle after acceptance, and
-  // the shared reader in cm_fab selects and registers one, so no pair holds a
-  // copy or a multiplexer for it.
+  // The macro output goes out unregistered in the cycle after acceptance,
+  // and the shared reader in cm_fab registers it, so no pair holds a copy.
   logic capture_read_q;
   logic capture_odd_q;
 
@@ -227,7 +226,7 @@ module cm_wbuf
   assign wbuf_fab_data_o.ready = |capture_take;
   assign wbuf_fab_data_o.valid = capture_read_q;
   assign wbuf_fab_data_o.odd   = capture_odd_q;
-  assign wbuf_fab_data_o.data  = ram_rdata;
+  assign wbuf_fab_data_o.data  = ram_rdata[capture_odd_q];
 
   logic unused_sample;
   assign unused_sample = adc_wbuf_sample_i.age_two;

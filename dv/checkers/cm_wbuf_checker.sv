@@ -157,7 +157,7 @@ module cm_wbuf_checker
   assert_capture_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wbuf_fab_data_o.valid && known_q[CAPTURE_LATENCY-1] |->
-      wbuf_fab_data_o.data[wbuf_fab_data_o.odd] == expected_q[CAPTURE_LATENCY-1]);
+      wbuf_fab_data_o.data == expected_q[CAPTURE_LATENCY-1]);
 
   logic [CAPTURE_LATENCY-1:0] taken_q;
   logic [CAPTURE_LATENCY-1:0] taken_odd_q;
