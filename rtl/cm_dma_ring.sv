@@ -257,25 +257,40 @@ module cm_dma_ring
   assign offset_next = wrap ? '0 : split_offset_q + AXI_ADDR_W'(WORD_BYTES);
   assign entry_words = head ? src_ring_word_i.words : split_words_q;
 
-  // The restart address and room to the ring end are registered from the
-  // configuration and loaded in the cycle after the restart, because a
-  // 32-bit add straight from the registers of cm_regs does not fit the cycle
-  // with the split pointer's multiplexer. No word is placed then, as the
-  // space check settles for SPACE_LATENCY cycles after a restart.
+  // The restart address and room to the ring end are formed from the
+  // configuration in two register stages, low half then high half, and
+  // loaded two cycles after the restart, because a 32-bit add straight from
+  // the registers of cm_regs does not fit one cycle with margin. No word is
+  // placed then, as the space check settles for SPACE_LATENCY cycles after a
+  // restart.
+  localparam int unsigned HALF_W = AXI_ADDR_W / 2;
+
+  logic [    HALF_W:0] addr_low_q;
+  logic [    HALF_W:0] to_end_low_q;
+  logic [HALF_W-1:0] base_high_q;
+  logic [HALF_W-1:0] size_high_q;
+  logic [HALF_W-1:0] read_high_q;
   logic [AXI_ADDR_W-1:0] restart_addr_q;
   logic [AXI_ADDR_W-1:0] restart_to_end_q;
-  logic                  restart_load_q;
+  logic [           1:0] restart_load_q;
 
   always_ff @(posedge clk_i) begin
-    restart_addr_q   <= base + read_ptr;
-    restart_to_end_q <= size - read_ptr;
+    addr_low_q   <= {1'b0, base[HALF_W-1:0]} + {1'b0, read_ptr[HALF_W-1:0]};
+    to_end_low_q <= {1'b0, size[HALF_W-1:0]} - {1'b0, read_ptr[HALF_W-1:0]};
+    base_high_q  <= base[AXI_ADDR_W-1:HALF_W];
+    size_high_q  <= size[AXI_ADDR_W-1:HALF_W];
+    read_high_q  <= read_ptr[AXI_ADDR_W-1:HALF_W];
+    restart_addr_q <= {base_high_q + read_high_q + HALF_W'(addr_low_q[HALF_W]),
+                       addr_low_q[HALF_W-1:0]};
+    restart_to_end_q <= {size_high_q - read_high_q - HALF_W'(to_end_low_q[HALF_W]),
+                         to_end_low_q[HALF_W-1:0]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_load_q <= 1'b0;
+      restart_load_q <= '0;
     end else begin
-      restart_load_q <= restart;
+      restart_load_q <= {restart_load_q[0], restart};
     end
   end
 
@@ -292,7 +307,7 @@ module cm_dma_ring
       split_beat_q       <= '0;
       split_burst_addr_q <= '0;
       split_words_q      <= '0;
-    end else if (restart_load_q) begin
+    end else if (restart_load_q[1]) begin
       split_addr_q   <= restart_addr_q;
       split_to_end_q <= WORD_ADDR_W'(restart_to_end_q >> WORD_SHIFT);
     end else if (word_write) begin

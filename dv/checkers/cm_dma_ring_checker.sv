@@ -33,7 +33,7 @@ module cm_dma_ring_checker
     input logic       [  INFLIGHT_W-1:0] inflight_q,
     input logic       [WAVE_WORDS_W-1:0] split_words_q,
     input logic                          restart,
-    input logic                          restart_load_q,
+    input logic       [             1:0] restart_load_q,
     input logic                          draining
 );
 
@@ -122,7 +122,7 @@ module cm_dma_ring_checker
   // The split pointer takes the restart address a cycle late, before any word
   assert_restart_load_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (restart || restart_load_q) |-> !word_write);
+    (restart || restart_load_q != '0) |-> !word_write);
 
   assert_inflight_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inflight_q[INFLIGHT_W-1]);
