@@ -222,8 +222,8 @@ wbuf_feat_readback_o   in cycle c, the sample of the same channel READ_DELAY =
                        40 samples before the one on the pair stream in cycle c,
                        READ_DELAY_CYCLES = 80 cycles after it was live
 wbuf_fab_data_o        ready in the capture slot that accepts the held request,
-                       words of both macros valid WBUF_CAPTURE_LATENCY = 1
-                       cycle later, selected and registered in cm_fab
+                       word valid from the macro output WBUF_CAPTURE_LATENCY =
+                       1 cycle later, registered only in cm_fab
 feat_arb_record_o      valid for one cycle, FEAT_LATENCY = 23 cycles after the
                        readback of the pulse's last long-gate sample
 =====================  ========================================================
@@ -366,7 +366,10 @@ the ring end. A burst is requested only when its last word is queued, so its W
 beats are not held up. The used space is staged over three cycles, and the
 bytes of accepted entries count as in flight until the staged space catches up,
 which keeps free space from being overstated. A restart is taken only by a ring
-that is stopped or has been disabled since its last restart. cm_dma_axi
+that is stopped or has been disabled since its last restart. The split address
+and the room to the ring end after a restart are added in two register stages,
+low half first, and loaded two cycles after the restart, before the space
+check lets the first entry in. cm_dma_axi
 arbitrates AW between the rings by burst and spends a turn when a burst is
 taken into its two-entry AW output buffer. W beats pass through a two-entry
 output buffer as well, so AWREADY and WREADY only move data between the output
@@ -430,9 +433,8 @@ capture slot of the channel's macro. It predicts the slots from the pair
 stream a cycle ahead (the macro is written in the cycle that shows the
 channel's lane 3 and read for the feature stream in the next), so the take
 does not wait on the pair buffer's ready. Each word
-comes from the macro output in the next cycle, and cm_fab selects the
-channel's macro and registers the word, so no pair holds a copy or a
-multiplexer for it. Sample word j is formed from lanes l to 3 of
+comes from the macro output in the next cycle and is registered in cm_fab,
+so no pair holds a copy of it. Sample word j is formed from lanes l to 3 of
 buffer word j and lanes 0 to l - 1 of buffer word j + 1 when that word
 returns, and the last one is formed after the last return when the window
 ends in its own buffer word. Lanes past sample N - 1 are cleared, and each
