@@ -158,7 +158,6 @@ clean:
 # one channel pair.
 PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair
 PNR_CONFIG   ?= syn/pnr/config.mk
-PNR_FILES    ?= rtl/cm_pair.sv
 PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_LIBS     ?= $(STDCELL_LIBS) $(MACRO_LIBS)
 PNR_CORES    ?= 2
@@ -176,14 +175,14 @@ pnr-report:
 layout-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/synth
-	$(call synth_block_command,$*,$(SDC),$(PNR_LIBS),$(PNR_DONT_USE),$(PNR_DIR)/$*/synth,$(SYN_LIST),$(PNR_FILES))
+	$(call synth_block_command,$*,$(SDC),$(PNR_LIBS),$(PNR_DONT_USE),$(PNR_DIR)/$*/synth,$(SYN_LIST))
 	$(call layout_command,$*,$(PNR_CONFIG),$(PNR_DIR)/$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_CORES))
 
 # Each routed netlist of make pnr against its RTL
 equiv:
 	@status=0; for block in $(PNR_BLOCKS); do \
 	  rm -rf $(PNR_DIR)/$$block/eq; mkdir -p $(PNR_DIR)/$$block/eq; \
-	  if ( $(call equivalence_command,$$block,$(PNR_LIBS),$(PNR_DIR)/$$block,$(SYN_LIST),$(PNR_FILES),$(EQ_BUDGET)) ); \
+	  if ( $(call equivalence_command,$$block,$(PNR_LIBS),$(PNR_DIR)/$$block,$(SYN_LIST),,$(EQ_BUDGET)) ); \
 	  then echo "PASS  equivalence $$block"; else echo "FAIL  equivalence $$block"; status=1; fi; \
 	done; exit $$status
 

@@ -14,7 +14,7 @@ module cm_pair
     input global_cfg_t                                 regs_pair_global_i,
     input channel_cfg_t [        1:0]                  regs_pair_channel_i,
     input logic         [        1:0][DEAD_TIME_W-1:0] regs_front_dead_time_i,
-    input logic         [STAMP_W-1:0]                  time_front_cycle_i,
+    input logic         [STAMP_W-1:0]                  time_pair_cycle_i,
     input ts_hist_t                                    time_front_ts_i,
 
     output cfd_request_t          feat_time_cfd_o,
@@ -41,7 +41,7 @@ module cm_pair
       .regs_front_global_i   (regs_pair_global_i),
       .regs_front_channel_i  (regs_pair_channel_i),
       .regs_front_dead_time_i(regs_front_dead_time_i),
-      .time_front_cycle_i    (time_front_cycle_i),
+      .time_front_cycle_i    (time_pair_cycle_i),
       .time_front_ts_i       (time_front_ts_i),
       .front_feat_trigger_o  (front_feat_trigger),
       .front_feat_gate_end_o (front_feat_gate_end),
@@ -70,6 +70,7 @@ module cm_pair
       .regs_feat_channel_i  (regs_pair_channel_i),
       .feat_time_cfd_o      (feat_time_cfd_o),
       .time_feat_cfd_i      (time_feat_cfd_i),
+      .time_feat_cycle_i    (time_pair_cycle_i),
       .feat_arb_record_o    (feat_arb_record_o),
       .feat_regs_busy_o     (feat_regs_busy_o)
   );

@@ -6,6 +6,7 @@ rtl/cm_adc.sv
 rtl/cm_front.sv
 rtl/cm_wbuf.sv
 rtl/cm_feat.sv
+rtl/cm_pair.sv
 rtl/cm_cfd_lane.sv
 rtl/cm_time.sv
 rtl/cm_arb.sv

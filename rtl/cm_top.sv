@@ -148,55 +148,31 @@ module cm_top
   // ==========================================================================
   // Pair datapaths
   // ==========================================================================
-  trigger_t        [NUM_PAIRS-1:0] front_feat_trigger;
-  gate_end_t       [NUM_PAIRS-1:0] front_feat_gate_end;
-  readback_t       [NUM_PAIRS-1:0] wbuf_feat_readback;
   feature_record_t [NUM_PAIRS-1:0] feat_arb_record;
   wbuf_read_t      [NUM_PAIRS-1:0] fab_wbuf_read;
   wbuf_data_t      [NUM_PAIRS-1:0] wbuf_fab_data;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
-    cm_front #(
+    cm_pair #(
         .PAIR(p)
-    ) u_front (
+    ) u_pair (
         .clk_i                 (clk_i),
         .rst_ni                (rst_n),
-        .adc_front_sample_i    (adc_pair_sample[p]),
-        .regs_front_global_i   (regs_all_global),
-        .regs_front_channel_i  (regs_all_channel[2*p+1:2*p]),
+        .adc_pair_sample_i     (adc_pair_sample[p]),
+        .regs_pair_global_i    (regs_all_global),
+        .regs_pair_channel_i   (regs_all_channel[2*p+1:2*p]),
         .regs_front_dead_time_i(regs_front_dead_time[2*p+1:2*p]),
-        .time_front_cycle_i    (time_all_cycle),
+        .time_pair_cycle_i     (time_all_cycle),
         .time_front_ts_i       (time_front_ts),
-        .front_feat_trigger_o  (front_feat_trigger[p]),
-        .front_feat_gate_end_o (front_feat_gate_end[p]),
+        .feat_time_cfd_o       (feat_time_cfd[p]),
+        .time_feat_cfd_i       (time_feat_cfd[p]),
+        .fab_wbuf_read_i       (fab_wbuf_read[p]),
+        .wbuf_fab_data_o       (wbuf_fab_data[p]),
+        .feat_arb_record_o     (feat_arb_record[p]),
         .front_regs_trigger_o  (front_regs_trigger[2*p+1:2*p]),
         .front_regs_loss_o     (front_regs_loss[2*p+1:2*p]),
-        .front_regs_busy_o     (front_regs_busy[p])
-    );
-
-    cm_wbuf u_wbuf (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_n),
-        .adc_wbuf_sample_i   (adc_pair_sample[p]),
-        .wbuf_feat_readback_o(wbuf_feat_readback[p]),
-        .fab_wbuf_read_i     (fab_wbuf_read[p]),
-        .wbuf_fab_data_o     (wbuf_fab_data[p])
-    );
-
-    cm_feat #(
-        .PAIR(p)
-    ) u_feat (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_n),
-        .front_feat_trigger_i (front_feat_trigger[p]),
-        .front_feat_gate_end_i(front_feat_gate_end[p]),
-        .wbuf_feat_readback_i (wbuf_feat_readback[p]),
-        .regs_feat_channel_i  (regs_all_channel[2*p+1:2*p]),
-        .feat_time_cfd_o      (feat_time_cfd[p]),
-        .time_feat_cfd_i      (time_feat_cfd[p]),
-        .time_feat_cycle_i    (time_all_cycle),
-        .feat_arb_record_o    (feat_arb_record[p]),
-        .feat_regs_busy_o     (feat_regs_busy[p])
+        .front_regs_busy_o     (front_regs_busy[p]),
+        .feat_regs_busy_o      (feat_regs_busy[p])
     );
   end
 

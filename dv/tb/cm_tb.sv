@@ -313,8 +313,8 @@ module cm_tb;
     forever begin
       @(posedge clk);
       for (int ch = 0; ch < 2; ch++) begin
-        if (int'(u_dut.g_pair[0].u_feat.context_count[ch]) > feat_context_deepest[ch]) begin
-          feat_context_deepest[ch] = int'(u_dut.g_pair[0].u_feat.context_count[ch]);
+        if (int'(u_dut.g_pair[0].u_pair.u_feat.context_count[ch]) > feat_context_deepest[ch]) begin
+          feat_context_deepest[ch] = int'(u_dut.g_pair[0].u_pair.u_feat.context_count[ch]);
         end
       end
     end
