@@ -3,6 +3,7 @@
 // ============================================================================
 
 // The netlist and the PDK cell models are added on the command line
++define+GATE_LEVEL
 rtl/cm_pkg.sv
 dv/gate/cm_gate_ram_1rw.sv
 dv/gate/cm_gate_ram_1r1w.sv
@@ -11,13 +12,17 @@ dv/gate/fakeram7_64x25.sv
 dv/gate/fakeram7_256x32.sv
 dv/gate/fakeram7_2048x39.sv
 dv/gate/fakeregfile_32x46.sv
+dv/gate/fakeregfile_128x64.sv
 dv/tb/cm_tb_pkg.sv
 dv/tb/cm_tb_adc.sv
 dv/tb/cm_tb_apb.sv
 dv/tb/cm_tb_axi_mem.sv
 dv/tb/cm_tb_strobes.sv
 dv/tb/cm_tb_ring.sv
+dv/tb/cm_tb_wave.sv
++incdir+dv/tb
 dv/tb/cm_tb_test.sv
+dv/tb/cm_tb_cover.sv
 dv/tb/cm_tb.sv
 dv/model/cm_model.c
 dv/model/cm_model_front.c

@@ -305,11 +305,13 @@ module cm_tb;
 
   // Deepest feature context queue of pair 0, read by gate_edges. The probe
   // sits here because Verilator cannot order a reference into the design
-  // from the test module.
+  // from the test module. The netlist has no such signal, so at gate level
+  // (GATE_LEVEL) the depth stays 0.
   int feat_context_deepest[2];
 
   initial begin
     feat_context_deepest = '{0, 0};
+`ifndef GATE_LEVEL
     forever begin
       @(posedge clk);
       for (int ch = 0; ch < 2; ch++) begin
@@ -318,6 +320,7 @@ module cm_tb;
         end
       end
     end
+`endif
   end
 
   // rst_ni starts high and falls before the first edge, so that a reset
