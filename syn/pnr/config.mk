@@ -21,11 +21,13 @@ export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_64x25.lef \
                           $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
                           $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                           $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                           $(PLATFORM_DIR)/lef/fakeram_256x64.lef
 export ADDITIONAL_LIBS  = $(LIB_DIR)/fakeram7_64x25.lib \
                           $(LIB_DIR)/fakeram7_256x32.lib \
                           $(LIB_DIR)/fakeram7_2048x39.lib \
                           $(LIB_DIR)/fakeregfile_32x46.lib \
+                          $(LIB_DIR)/fakeregfile_128x64.lib \
                           $(LIB_DIR)/fakeram_256x64.lib
 
 # The macros have one Liberty view, which serves both corners
