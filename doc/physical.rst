@@ -28,11 +28,14 @@ cm_hist     histogram                                          2
 cm_dma      AXI4 ring writer                                   none
 cm_arb      holding slots and arbiter                          none
 cm_pair     cm_front, cm_wbuf and cm_feat of pair 0            2
+cm_fab      record queues, capture reader and staging buffer   1
 ==========  =================================================  ==============
 
-cm_pair (rtl/cm_pair.sv) connects the three pair units exactly as cm_top
-does. cm_top itself does not instantiate it. The eight pairs differ only in
-the PAIR parameter, so pair 0 stands for all of them.
+cm_pair (rtl/cm_pair.sv) holds the three units of one channel pair, and
+cm_top instantiates it once for each of its eight pairs, so the laid-out
+block is the RTL of the chip. The pairs differ only in the PAIR parameter,
+so pair 0 stands for all of them. The staging buffer of cm_fab is one
+fakeregfile_128x64 macro behind cm_ram_1r1w.
 
 2 Constraints
 =============
@@ -66,7 +69,7 @@ Variable                Value                          Reason
 CORNER, CORNERS         WC, and WC BC                  sign-off at both corners
 WC_LIB_FILES,           cells of the corner and the    the macros have one
 BC_LIB_FILES            macro Liberty files            Liberty view
-ADDITIONAL_LEFS,        the five macros in use
+ADDITIONAL_LEFS,        the six macros in use
 ADDITIONAL_LIBS
 GDS_ALLOW_EMPTY         fake.*                         the macros have no GDS
 CORE_UTILIZATION        40 (12 for cm_adc)             cm_adc is sized for its
@@ -95,6 +98,11 @@ listed in the following table, as printed by make pnr-report. Cells are the
 standard cells after routing without fill cells, area is the standard-cell
 and macro area and slack is in picoseconds.
 
+cm_pair, cm_arb, cm_dma and cm_fab were laid out from the RTL that holds the
+waveform capture path, the current trigger rules and cm_pair inside cm_top.
+The other six blocks keep the figures of their earlier layout, because their
+RTL and the package types they use have not changed since.
+
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
@@ -104,20 +112,23 @@ cm_rel       9,804       0     1,339    42.4     290.9      75.2     930.5      
 cm_regs     40,297       0     5,552    45.9     377.3      81.1    1032.8      37.6         0    0  pass
 cm_adc       4,612       0       559    15.0     868.3      87.4    1202.1      40.0         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
-cm_dma      22,615       0     3,196    43.0     112.3      74.1     825.7      33.5         0    0  pass
-cm_arb      21,431       0     2,822    45.2     601.9      75.7    1183.4      34.2         0    0  pass
-cm_pair     16,731       2     3,770    42.4     181.9      47.8     861.6      19.8         0    0  pass
+cm_dma      23,265       0     3,283    42.8     105.0      62.1     824.1      28.3         0    0  pass
+cm_arb      21,197       0     2,785    45.1     500.2      90.3    1202.0      39.7         0    0  pass
+cm_pair     15,009       2     3,461    42.5     151.8      47.5     646.0      18.9         0    0  pass
+cm_fab      19,776       1     3,070    44.0     784.2      50.4    1025.6      13.5         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
-make pnr ran the nine blocks two at a time in 30 minutes on a shared 8-core
-machine, each layout with two threads.
+make pnr ran the nine blocks of the earlier layout two at a time in 30
+minutes on a shared 8-core machine, each layout with two threads. The four
+blocks of the current RTL took 12 minutes in the same way.
 
 5 Equivalence and gate level
 ============================
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
-following table.
+following table. The four blocks of the current RTL were checked on their
+new layouts, which took 2 minutes, and the other six on their earlier ones.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -131,15 +142,18 @@ cm_hist     2                   equivalent
 cm_dma      none                equivalent
 cm_arb      none                equivalent
 cm_pair     2                   equivalent
+cm_fab      1                   equivalent
 ==========  ==================  ===========
 
 The check runs in mode replace with registers free, so a register may be
 merged, copied or moved by synthesis and the router.
 
-make gate synthesizes cm_top (make synth) and runs two tests on its netlist
+make gate synthesizes cm_top (make synth) and runs three tests on its netlist
 in the second simulator, with the ASAP7 cell models and the macro models of
-dv/gate. Every register and memory word starts unknown. The results are
-listed in the following table.
+dv/gate. Every register and memory word starts unknown. The testbench is
+built with GATE_LEVEL defined, which drops its probe of the feature context
+depth, because the netlist has no such signal. The results are listed in the
+following table.
 
 ==========================  ==================================================  ======
 Test                        Checks                                              Result
@@ -147,6 +161,9 @@ Test                        Checks                                              
 gate_one_pair_one_tree      one pair end to end through the one-tree model,     pass
                             every strobe, record and register read against the
                             model
+gate_capture_windows        waveform windows of one pair through the capture    pass
+                            reader and the staging buffer macro, every ring
+                            entry against the model
 gate_reset_x                in reset, every control output known and low; for   pass
                             512 cycles after reset and through one register
                             read, every control output known
@@ -155,7 +172,8 @@ gate_reset_x                in reset, every control output known and low; for   
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
-models do, so the netlist is held to the same rule.
+models do, so the netlist is held to the same rule. make gate took 2 minutes,
+synthesis included.
 
 6 Limits
 ========
