@@ -115,12 +115,15 @@ formal:
 	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
 	  $(FORMAL_TASKS)
 
-# Planted faults, each on a copy of the tree, against the tests of their table
-MUTANT_JOBS ?= 4
+# Planted faults, each on a copy of the tree, against the tests of their table.
+# Their models are compiled with less optimization, which shortens the builds.
+MUTANT_JOBS          ?= 4
+MUTANT_VERILATOR     ?= $(VERILATOR) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 mutants:
 	mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  --verilator="$(MUTANT_VERILATOR)"
 
 # Line, branch and cover point coverage of every Verilator test of the list
 VERILATOR_COVERAGE  ?= verilator_coverage

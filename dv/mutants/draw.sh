@@ -6,7 +6,7 @@
 # for the same tree.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-seed=${1:-20261219}
+seed=${1:-77031}
 
 draw() {
   local kind=$1 count=$2
@@ -15,28 +15,28 @@ draw() {
     sed "s/\$/ $kind/"
 }
 
-# Quotas per unit, half of them control lines
-draw control 4 rtl/cm_tree.sv rtl/cm_tree_level.sv
-draw data    3 rtl/cm_tree.sv rtl/cm_tree_level.sv
-draw control 2 rtl/cm_rel.sv
-draw data    1 rtl/cm_rel.sv
-draw control 1 rtl/cm_time.sv
-draw data    2 rtl/cm_time.sv
-draw control 2 rtl/cm_cfd_lane.sv
-draw data    1 rtl/cm_cfd_lane.sv
-draw control 1 rtl/cm_adc.sv
-draw data    2 rtl/cm_adc.sv
-draw control 3 rtl/cm_regs.sv rtl/cm_regs_apb.sv rtl/cm_regs_calc.sv rtl/cm_regs_channel.sv \
-  rtl/cm_regs_counter.sv rtl/cm_regs_ring.sv
-draw data    4 rtl/cm_regs.sv rtl/cm_regs_apb.sv rtl/cm_regs_calc.sv rtl/cm_regs_channel.sv \
-  rtl/cm_regs_counter.sv rtl/cm_regs_ring.sv
-draw control 2 rtl/lib/cm_fifo.sv rtl/lib/cm_sync.sv rtl/lib/cm_rst_sync.sv
-draw data    2 rtl/lib/cm_fifo.sv rtl/lib/cm_sync.sv rtl/lib/cm_rst_sync.sv
+# One control and one data line per unit
+both() {
+  draw control 1 "$@"
+  draw data    1 "$@"
+}
 
-# A drawn line on which no one-line fault elaborates is replaced by one line of
-# the same files and kind, drawn with the next seed (rtl/cm_tree.sv:150 and
-# rtl/cm_regs.sv:108)
-seed=$((seed + 1))
-draw control 1 rtl/cm_tree.sv rtl/cm_tree_level.sv
-draw data    1 rtl/cm_regs.sv rtl/cm_regs_apb.sv rtl/cm_regs_calc.sv rtl/cm_regs_channel.sv \
+both rtl/cm_front.sv
+both rtl/cm_wbuf.sv
+both rtl/cm_feat.sv
+both rtl/cm_cfd_lane.sv
+both rtl/cm_adc.sv
+both rtl/cm_time.sv
+both rtl/cm_tree.sv rtl/cm_tree_level.sv
+both rtl/cm_arb.sv
+both rtl/cm_hist.sv
+both rtl/cm_fab_wave.sv
+both rtl/cm_fab_stage.sv
+both rtl/cm_dma.sv rtl/cm_dma_axi.sv rtl/cm_dma_format.sv rtl/cm_dma_ring.sv
+both rtl/cm_regs.sv rtl/cm_regs_apb.sv rtl/cm_regs_calc.sv rtl/cm_regs_channel.sv \
   rtl/cm_regs_counter.sv rtl/cm_regs_ring.sv
+both rtl/lib/cm_fifo.sv rtl/lib/cm_sync.sv rtl/lib/cm_rst_sync.sv
+
+# The two smallest units get one line each
+draw control 1 rtl/cm_fab.sv
+draw data    1 rtl/cm_rel.sv

@@ -11,6 +11,7 @@ wall-clock time-out is reported as such and fails the run.
 """
 
 import argparse
+import importlib.util
 import os
 import re
 import shutil
@@ -26,6 +27,12 @@ COLUMNS = ("id", "unit", "kind", "file", "line", "old", "new", "test", "result")
 SETTLED = ("waived", "equivalent")
 BUILD_JOBS = 2
 BUILD_TIMEOUT = 1800
+VERILATOR = []
+
+# Test list and file lists are read by the test runner's own functions
+_spec = importlib.util.spec_from_file_location("run_tests", ROOT / "tools/run_tests.py")
+run_tests_module = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(run_tests_module)
 
 
 # ============================================================================
@@ -93,6 +100,31 @@ def plant(folder, mutant):
     return index + 1, None
 
 
+def check_rows(rows):
+    """Errors that stop the run before any build: a missing test, a file its
+    model does not hold, or an old text that is not found."""
+    tests, _ = run_tests_module.parse_list(str(ROOT / "dv/tests.list"))
+    tests = {test["name"]: test for test in tests}
+    errors = []
+    for row in rows:
+        test = tests.get(row["test"])
+        if test is None or test["simulator"] == "script":
+            errors.append(f"{row['id']}: {row['test']} is no simulation test of the list")
+            continue
+        try:
+            files = run_tests_module.expand_filelist(test["filelist"])
+        except (OSError, ValueError) as error:
+            errors.append(f"{row['id']}: file list of {row['test']}: {error}")
+            continue
+        if row["file"] not in files:
+            errors.append(f"{row['id']}: {row['file']} is not in {test['filelist']}")
+        lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+        _, error = find_line(lines, int(row["line"]), row["old"])
+        if error:
+            errors.append(f"{row['id']}: {row['file']}: {error}")
+    return errors
+
+
 # ============================================================================
 # Runs
 # ============================================================================
@@ -100,7 +132,7 @@ def run_tests(folder, tests, timeout, jobs=1):
     """Outcome of each test on one copy: pass, fail, build or time-out, with detail."""
     command = ["make", "--no-print-directory", "test", f"TESTS={' '.join(tests)}", f"JOBS={jobs}",
                f"BUILD={folder / 'build'}", f"TEST_TIMEOUT={timeout}",
-               f"BUILD_TIMEOUT={BUILD_TIMEOUT}"]
+               f"BUILD_TIMEOUT={BUILD_TIMEOUT}"] + VERILATOR
     log_path = folder / "run.log"
     # The model build takes its compile jobs from nproc, which reads
     # OMP_NUM_THREADS, so that parallel mutants do not each take every core
@@ -172,17 +204,26 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600, help="seconds for one test run")
     parser.add_argument("--only", default="", help="run only the mutants of these ids")
+    parser.add_argument("--verilator", default="", help="Verilator command of the test builds")
     parser.add_argument("--write-results", action="store_true",
                         help="write the measured results into the result column")
     options = parser.parse_args()
 
     header, rows = read_table(options.table)
+    if options.verilator:
+        VERILATOR.append(f"VERILATOR={options.verilator}")
     if options.only:
         rows_run = [row for row in rows if row["id"] in options.only.split()]
     else:
         rows_run = rows
     build = Path(options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    os.chdir(ROOT)
+    errors = check_rows(rows_run)
+    for error in errors:
+        print(f"ERROR     {error}")
+    if errors:
+        return 1
 
     # Mutants of the top-level testbench build longest, so they start first
     tops = {}
