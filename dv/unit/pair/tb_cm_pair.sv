@@ -803,6 +803,12 @@ module tb_cm_pair;
     // Odd seeds give channel 0 age 1 and channel 1 age 2, even seeds the reverse
     next_arrival[0] = 8 + longint'(seed[0]);
     next_arrival[1] = 8 + longint'(seed[0]);
+
+    // Slots of the run that pass before the first sample count no underrun
+    if (test_name == "late_first_sample") begin
+      next_arrival[0] = RUN_EDGE + 40 + longint'(seed[0]);
+      next_arrival[1] = RUN_EDGE + 40 + longint'(seed[0]);
+    end
     $display("first arrivals at edges %0d and %0d", next_arrival[0], next_arrival[1]);
 
     // Reset released the way the specification numbers edges
@@ -827,6 +833,10 @@ module tb_cm_pair;
       "tail": tail_pulses(6);
       "own_late": single_pulses(24, 1500, 2500);
       "rearm_loss": rearm_loss_levels(6);
+      "late_first_sample": begin
+        wait_cycles(2000);
+        single_pulses(8, 300, 3000);
+      end
       "overrun_underrun": begin
         jitter_percent = 6;
         single_pulses(16, 300, 3000);
@@ -909,6 +919,12 @@ module tb_cm_pair;
             model_counts[0][3] + model_counts[1][3] > 0,
           "no overrun or no underrun");
       "poisson": check(lost_total > 0 && records_checked > 1000, "rate too low for the test");
+      "late_first_sample":
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        check(dut_counts[ch][3] == 0, $sformatf(
+              "channel %0d: %0d underruns before or without a gap in its samples", ch,
+              dut_counts[ch][3]));
+      end
       "step":
       for (int ch = 0; ch < DRIVEN; ch++) begin
         check(model_counts[ch][0] == 12 && model_counts[ch][1] == 8, $sformatf(
