@@ -48,8 +48,11 @@ VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assig
                         --build-jobs $(shell nproc) rtl/cm_waivers.vlt
 VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
+# Coverage points are registered in functions of at most 1,000 statements,
+# because one function for the whole top level took the C++ compiler over
+# half an hour
 ifeq ($(COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user dv/tb/cm_tb_cover.vlt
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 dv/tb/cm_tb_cover.vlt
 endif
 DPI_CFLAGS           ?= -O2
 TEST_FAIL_PATTERNS   ?= TEST FAILED|%Error|Assertion failed
@@ -130,10 +133,8 @@ VERILATOR_COVERAGE  ?= verilator_coverage
 COVER_BUILD         ?= $(BUILD)/coverage
 COVER_TESTS         ?= $(shell awk '$$2 == "verilator" {print $$1}' $(TEST_LIST))
 COVER_TARGET        ?= 90
-# The top-level model registers some 16,000 coverage points in one function,
-# which takes the C++ compiler tens of minutes at -O2
-COVER_CFLAGS        ?= -O1
-COVER_BUILD_TIMEOUT ?= 5400
+COVER_CFLAGS        ?= -O2
+COVER_BUILD_TIMEOUT ?= 1800
 
 coverage:
 	mkdir -p $(COVER_BUILD)

@@ -14,10 +14,13 @@ else arm, a case item, or a side of a conditional operator. Verilator records
 these as line points marked if, elsif, else or case, and as branch points.
 
 Only files under rtl/ are counted. A unit of only instances and continuous
-assignments has no point. The report fails when the database is missing or
-unreadable, when any other unit of the unit lists or a cover group has no
-point in it, when an exclusion has no reason, and when a figure is under the
-target or a cover point was missed.
+assignments has no point. A cover point that the design cannot reach is
+waived in the control file with its reason, and is reported as waived rather
+than hit. The report fails when the database is missing or unreadable, when
+any other unit of the unit lists or a cover group has no point in it, when an
+exclusion or waiver has no reason, when a figure is under the target, when a
+cover point was missed, and when a waived cover point was hit or is not in the
+database.
 """
 
 import argparse
@@ -107,20 +110,36 @@ def unit_files(path):
     return files
 
 
+WHOLE_FILE = 10**9
+
+
 def exclusions(path):
-    """coverage_off lines of a control file, each with the comment above it.
+    """coverage_off lines and cover point waivers of a control file, each with
+    the comment above it.
 
     A comment line reading "holds: TEXT" names the text of the first excluded
-    line, so that an exclusion left behind by an edit of its file fails.
+    line, so that an exclusion left behind by an edit of its file fails. A
+    coverage_off line without -lines takes a whole file out of the build's line
+    points. A comment line reading "waive: GROUP.POINT.BIN" waives that cover
+    point with the reason above it.
     """
-    found, problems, reason, holds = [], [], "", None
-    syntax = re.compile(r'coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?\s*$')
+    found, waivers, problems, reason, holds = [], [], [], "", None
+    syntax = re.compile(r'coverage_off\s+-file\s+"([^"]+)"'
+                        r'(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?\s*$')
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         text = line.strip()
         if text.startswith("// holds:"):
             holds = text.split(":", 1)[1].strip()
             continue
+        if text.startswith("// waive:"):
+            name = text.split(":", 1)[1].strip()
+            if not reason:
+                problems.append(f"{path}:{number}: waiver without a reason")
+            waivers.append((name, reason))
+            continue
         if text.startswith("//"):
+            if waivers and waivers[-1][1] == reason and reason:
+                reason = ""
             reason = (reason + " " + text.lstrip("/ ")).strip()
             continue
         if text.startswith("coverage_off"):
@@ -128,17 +147,24 @@ def exclusions(path):
             if not reason:
                 problems.append(f"{path}:{number}: exclusion without a reason")
             if not match:
-                problems.append(f"{path}:{number}: exclusion without -file and -lines")
+                problems.append(f"{path}:{number}: exclusion without -file")
+            elif match.group(2) is None:
+                found.append((match.group(1), 1, WHOLE_FILE, None, reason))
             else:
                 first = int(match.group(2))
                 last = int(match.group(3) or first)
                 found.append((match.group(1), first, last, holds, reason))
         reason, holds = "", None
-    return found, problems
+    return found, waivers, problems
 
 
 def check_holds(exclusion, names):
-    pattern, first, _, holds, _ = exclusion
+    pattern, first, last, holds, _ = exclusion
+    if last == WHOLE_FILE:
+        sources = [str(name) for folder in ("rtl", "dv") for name in Path(folder).rglob("*.sv")]
+        if not any(fnmatch.fnmatch(name, pattern) for name in sources):
+            return f"{pattern}: no such file"
+        return None
     if holds is None:
         return None
     for name in names:
@@ -183,7 +209,7 @@ def main():
 
     try:
         points = read_points(args.data)
-        exclusion_lines, problems = exclusions(args.exclusions)
+        exclusion_lines, waivers, problems = exclusions(args.exclusions)
         expected = [name for units in args.units for name in unit_files(units)
                     if not name.endswith("_pkg.sv")]
     except (OSError, ValueError) as error:
@@ -194,7 +220,8 @@ def main():
     # Lines and branches per unit
     rtl_names = sorted({relative(fields.get("f", ""), root) for fields, _ in points})
     for exclusion in exclusion_lines:
-        problem = check_holds(exclusion, [name for name in rtl_names if name.startswith("rtl/")])
+        problem = check_holds(exclusion, [name for name in rtl_names if name.startswith("rtl/")]
+                              + [str(name) for name in Path("rtl").rglob("*.sv")])
         if problem:
             failures.append(problem)
     kept = [(fields, count) for fields, count in points if not excluded(fields, exclusion_lines, root)]
@@ -248,7 +275,8 @@ def main():
     # Exclusions
     print(f"\nExclusions ({args.exclusions})")
     for pattern, first, last, _, reason in exclusion_lines:
-        print(f"  {pattern} lines {first} to {last}: {reason}")
+        where = "all lines" if last == WHOLE_FILE else f"lines {first} to {last}"
+        print(f"  {pattern} {where}: {reason}")
     if not exclusion_lines:
         print("  none")
 
@@ -259,19 +287,42 @@ def main():
             group, _, rest = fields.get("h", "").partition(".")
             bins[group].append((rest, count))
     print("\nCover points")
+    waived = dict(waivers)
+    seen = set()
     missed = 0
+    waived_count = 0
     for group in COVER_GROUPS:
         if group not in bins:
             failures.append(f"cover group {group}: not in the database")
             continue
         for name, count in sorted(bins[group]):
-            status = f"hit {count}" if count > 0 else "MISSED"
-            missed += count == 0
-            print(f"  {group}.{name:<40} {status}")
+            full = f"{group}.{name}"
+            seen.add(full)
+            if full in waived and count > 0:
+                status = f"hit {count}, but waived as unreachable"
+                failures.append(f"{full}: hit {count} times, waived as unreachable")
+            elif full in waived:
+                status = "waived"
+                waived_count += 1
+            elif count > 0:
+                status = f"hit {count}"
+            else:
+                status = "MISSED"
+                missed += 1
+            print(f"  {full:<48} {status}")
     total_bins = sum(len(value) for value in bins.values())
-    print(f"{total_bins - missed} of {total_bins} cover points hit")
+    print(f"{total_bins - missed - waived_count} of {total_bins} cover points hit, "
+          f"{waived_count} waived, {missed} missed")
     if missed:
         failures.append(f"{missed} cover points missed")
+
+    print("\nWaived cover points")
+    for name, reason in waivers:
+        print(f"  {name}: {reason}")
+        if name not in seen:
+            failures.append(f"waiver {name}: no such cover point in the database")
+    if not waivers:
+        print("  none")
 
     print()
     for failure in failures:

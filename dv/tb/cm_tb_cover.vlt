@@ -9,6 +9,15 @@
 lint_off -rule UNOPTFLAT -file "*rtl/cm_top.sv" -match "*dma_regs_*_status*"
 
 // ============================================================================
+// Instrumented files
+// ============================================================================
+
+// Only RTL lines and branches are reported, so the testbench and the checkers
+// are built without line points. Their cover groups and cover properties are
+// kept, because these do not depend on line coverage.
+coverage_off -file "dv/*"
+
+// ============================================================================
 // Exclusions
 // ============================================================================
 // Each exclusion names its lines, and a holds line gives the text of the
@@ -19,10 +28,11 @@ lint_off -rule UNOPTFLAT -file "*rtl/cm_top.sv" -match "*dma_regs_*_status*"
 // holds: assign count_next
 coverage_off -file "*rtl/cm_hist.sv" -lines 208
 
-// The four trigger states use every 2-bit code, so the default arm of the
-// state case cannot be reached.
+// The trigger state register is reset to START and loaded only with the
+// case's own next state, one of the five states, so the default arm for the
+// three unused 3-bit codes cannot be reached.
 // holds: default: begin
-coverage_off -file "*rtl/cm_front.sv" -lines 382-384
+coverage_off -file "*rtl/cm_front.sv" -lines 439-441
 
 // The sixteen channel registers use every 4-bit word offset, so the default
 // arm of the read decode cannot be reached.
@@ -33,3 +43,13 @@ coverage_off -file "*rtl/cm_regs_channel.sv" -lines 252
 // of the read decode cannot be reached.
 // holds: default:
 coverage_off -file "*rtl/cm_regs_ring.sv" -lines 128
+
+// ============================================================================
+// Cover point waivers
+// ============================================================================
+
+// A decision can be late only when L is below L_min, and LATENCY refuses such
+// values and is written only while idle, so no test can make one late. The
+// points stay in the cover groups to show a late decision if one occurs.
+// waive: cg_drops.cp_counter.late_count
+// waive: cg_irq.cp_cause.late
