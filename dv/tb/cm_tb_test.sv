@@ -1278,6 +1278,7 @@ module cm_tb_test
 
   `include "cm_tb_test_front.svh"
   `include "cm_tb_test_capture.svh"
+  `include "cm_tb_test_regs.svh"
 
   // ==========================================================================
   // Selection
@@ -1325,6 +1326,8 @@ module cm_tb_test
         loss_accounting(microseconds);
       end
       "hist_clear_race": hist_clear_race();
+      "register_access": register_access();
+      "histogram_edges": histogram_edges();
       "classification": begin
         if (!$value$plusargs("records=%d", record_target)) record_target = 50000;
         cm_tb.cycle_budget = 400000 + longint'(record_target) * 120;
