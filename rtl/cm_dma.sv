@@ -79,6 +79,7 @@ module cm_dma
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_axi_aw_addr;
   logic [NUM_RINGS-1:0][    BEAT_W-1:0] ring_axi_aw_len;
   logic [NUM_RINGS-1:0]                 axi_ring_aw_take;
+  logic [NUM_RINGS-1:0]                 ring_axi_deliver;
   logic [NUM_RINGS-1:0]                 ring_axi_w_valid;
   logic [NUM_RINGS-1:0][AXI_DATA_W-1:0] ring_axi_w_data;
   logic [NUM_RINGS-1:0]                 axi_ring_w_take;
@@ -101,6 +102,7 @@ module cm_dma
       .ring_axi_aw_addr_o (ring_axi_aw_addr[RING_EVENT]),
       .ring_axi_aw_len_o  (ring_axi_aw_len[RING_EVENT]),
       .axi_ring_aw_take_i (axi_ring_aw_take[RING_EVENT]),
+      .ring_axi_deliver_o (ring_axi_deliver[RING_EVENT]),
       .ring_axi_w_valid_o (ring_axi_w_valid[RING_EVENT]),
       .ring_axi_w_data_o  (ring_axi_w_data[RING_EVENT]),
       .axi_ring_w_take_i  (axi_ring_w_take[RING_EVENT]),
@@ -126,6 +128,7 @@ module cm_dma
       .ring_axi_aw_addr_o (ring_axi_aw_addr[RING_WAVE]),
       .ring_axi_aw_len_o  (ring_axi_aw_len[RING_WAVE]),
       .axi_ring_aw_take_i (axi_ring_aw_take[RING_WAVE]),
+      .ring_axi_deliver_o (ring_axi_deliver[RING_WAVE]),
       .ring_axi_w_valid_o (ring_axi_w_valid[RING_WAVE]),
       .ring_axi_w_data_o  (ring_axi_w_data[RING_WAVE]),
       .axi_ring_w_take_i  (axi_ring_w_take[RING_WAVE]),
@@ -148,6 +151,7 @@ module cm_dma
       .ring_axi_aw_addr_i (ring_axi_aw_addr),
       .ring_axi_aw_len_i  (ring_axi_aw_len),
       .axi_ring_aw_take_o (axi_ring_aw_take),
+      .ring_axi_deliver_i (ring_axi_deliver),
       .ring_axi_w_valid_i (ring_axi_w_valid),
       .ring_axi_w_data_i  (ring_axi_w_data),
       .axi_ring_w_take_o  (axi_ring_w_take),

@@ -17,6 +17,7 @@ module cm_dma_axi
     input  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_axi_aw_addr_i,
     input  logic [NUM_RINGS-1:0][    BEAT_W-1:0] ring_axi_aw_len_i,
     output logic [NUM_RINGS-1:0]                 axi_ring_aw_take_o,
+    input  logic [NUM_RINGS-1:0]                 ring_axi_deliver_i,
 
     // Write data
     input  logic [NUM_RINGS-1:0]                 ring_axi_w_valid_i,
@@ -50,6 +51,8 @@ module cm_dma_axi
 );
 
   localparam int unsigned RING_W = $clog2(NUM_RINGS);
+  localparam int unsigned RING_EVENT = 0;
+  localparam int unsigned RING_WAVE = 1;
 
   // ==========================================================================
   // Fixed attributes
@@ -94,9 +97,37 @@ module cm_dma_axi
   logic                   aw_out_free;
   logic                   aw_out_load;
 
+  // ==========================================================================
+  // Event ring pacing
+  // ==========================================================================
+  // While the waveform ring delivers an entry, the event ring is granted at
+  // most one burst between two waveform bursts. A waveform burst is requested
+  // only once its sixteen words are queued, and without this limit a
+  // backlogged event ring fills every such gap, so the drain of a staged
+  // entry would have no bound.
+  logic                 event_turn_q;
+  logic                 wave_deliver;
+  logic [NUM_RINGS-1:0] aw_request;
+
+  assign wave_deliver           = ring_axi_deliver_i[RING_WAVE];
+  assign aw_request[RING_WAVE]  = ring_axi_aw_valid_i[RING_WAVE];
+  assign aw_request[RING_EVENT] = ring_axi_aw_valid_i[RING_EVENT]
+      && (event_turn_q || !wave_deliver);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_turn_q <= 1'b1;
+    end else if (axi_ring_aw_take_o[RING_WAVE] || !wave_deliver) begin
+      event_turn_q <= 1'b1;
+    end else if (axi_ring_aw_take_o[RING_EVENT]) begin
+      event_turn_q <= 1'b0;
+    end
+  end
+
+  // Grant
   assign preferred    = ~last_taken_q;
-  assign grant        = ring_axi_aw_valid_i[preferred] ? preferred : ~preferred;
-  assign aw_take      = !aw_skid_valid_q && |ring_axi_aw_valid_i;
+  assign grant        = aw_request[preferred] ? preferred : ~preferred;
+  assign aw_take      = !aw_skid_valid_q && |aw_request;
   assign aw_handshake = aw_out_valid_q && axi_awready_i;
   assign aw_out_free  = !aw_out_valid_q || axi_awready_i;
   assign aw_out_load  = aw_out_free && (aw_skid_valid_q || aw_take);
@@ -303,6 +334,6 @@ module cm_dma_axi
   assign axi_ring_b_resp_o = b_resp_q;
 
   logic unused_order;
-  assign unused_order = ^{order_in_ready, order_count, axi_bid_i};
+  assign unused_order = ^{order_in_ready, order_count, axi_bid_i, ring_axi_deliver_i[RING_EVENT]};
 
 endmodule

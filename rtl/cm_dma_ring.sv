@@ -28,6 +28,7 @@ module cm_dma_ring
     output logic [AXI_ADDR_W-1:0] ring_axi_aw_addr_o,
     output logic [    BEAT_W-1:0] ring_axi_aw_len_o,
     input  logic                  axi_ring_aw_take_i,
+    output logic                  ring_axi_deliver_o,
 
     // Write data
     output logic                  ring_axi_w_valid_o,
@@ -378,6 +379,23 @@ module cm_dma_ring
   assign ring_axi_aw_valid_o = burst_out_valid && !stopped_q && pending_in_ready;
   assign ring_axi_aw_addr_o  = burst_out.addr;
   assign ring_axi_aw_len_o   = burst_out.len;
+
+  // Entry in delivery
+  // Set while a running or disabled ring has an accepted entry still to
+  // request or a first word waiting, so that the AXI port can pace the other
+  // ring against it. A stopped ring sends nothing and never reports it.
+  logic deliver_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deliver_q <= 1'b0;
+    end else begin
+      deliver_q <= !stopped_q && (burst_out_valid || split_state_q == SPLIT_WRITE
+          || (head_waiting && open));
+    end
+  end
+
+  assign ring_axi_deliver_o = deliver_q;
 
   // ==========================================================================
   // Response tracking
