@@ -41,7 +41,9 @@ module cm_dma_checker
 
     input logic [1:0] ring_restart,
     input logic [1:0] ring_aw_take,
-    input logic [1:0] ring_b_valid
+    input logic [1:0] ring_b_valid,
+    input logic [1:0] ring_deliver,
+    input logic [1:0] ring_aw_valid
 );
 
   localparam int unsigned ORDER_DEPTH = 64;
@@ -260,6 +262,40 @@ module cm_dma_checker
   end
 
   // ==========================================================================
+  // Event ring pacing
+  // ==========================================================================
+  // While the waveform ring delivers an entry, the event ring takes at most
+  // one burst between two waveform bursts, and a waiting waveform burst is
+  // never passed by more than one event burst
+  int unsigned event_run_q;
+  int unsigned wave_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_run_q   <= 0;
+      wave_passed_q <= 0;
+    end else begin
+      if (ring_aw_take[1] || !ring_deliver[1]) begin
+        event_run_q <= 0;
+      end else if (ring_aw_take[0]) begin
+        event_run_q <= event_run_q + 1;
+      end
+      if (!ring_aw_valid[1] || ring_aw_take[1]) begin
+        wave_passed_q <= 0;
+      end else if (ring_aw_take[0]) begin
+        wave_passed_q <= wave_passed_q + 1;
+      end
+    end
+  end
+
+  assert_event_paced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_aw_take[0] && ring_deliver[1] |-> event_run_q == 0);
+
+  assert_wave_passed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wave_passed_q <= 1);
+
+  // ==========================================================================
   // Write pointers
   // ==========================================================================
   // Outside a restart the write pointer moves only forward by whole event
@@ -332,5 +368,7 @@ bind cm_dma cm_dma_checker u_cm_dma_checker (
     .order_in_ready         (u_axi.order_in_ready),
     .ring_restart           ({u_wave_ring.restart, u_event_ring.restart}),
     .ring_aw_take           (axi_ring_aw_take),
-    .ring_b_valid           (axi_ring_b_valid)
+    .ring_b_valid           (axi_ring_b_valid),
+    .ring_deliver           (ring_axi_deliver),
+    .ring_aw_valid          (ring_axi_aw_valid)
 );

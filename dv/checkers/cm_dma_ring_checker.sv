@@ -34,7 +34,11 @@ module cm_dma_ring_checker
     input logic       [WAVE_WORDS_W-1:0] split_words_q,
     input logic                          restart,
     input logic       [             1:0] restart_load_q,
-    input logic                          draining
+    input logic                          draining,
+    input logic                          enable,
+    input logic                          entry_open,
+    input logic                          entry_dropping,
+    input logic                          ring_axi_deliver_o
 );
 
   // ==========================================================================
@@ -124,6 +128,44 @@ module cm_dma_ring_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (restart || restart_load_q != '0) |-> !word_write);
 
+  // ==========================================================================
+  // Restart and an entry in delivery
+  // ==========================================================================
+  // A disabled ring finishes the entry it has accepted, so DRAINING covers
+  // the entry's last words as well as its bursts
+  assert_disable_holds_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enable && !stopped_q && entry_open |-> draining);
+
+  assert_restart_no_open_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restart |-> !(entry_open && !stopped_q));
+
+  // The tail of an entry cut by a stop is discarded up to its last word,
+  // also after a restart, and never taken as a header
+  logic tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= 1'b0;
+    end else if (src_take && src_ring_word_i.last) begin
+      tail_q <= 1'b0;
+    end else if (restart && entry_open) begin
+      tail_q <= 1'b1;
+    end
+  end
+
+  assert_restart_discards_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restart && entry_open && !(src_take && src_ring_word_i.last) |=> entry_dropping);
+
+  assert_tail_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q |-> !word_write);
+
+  assert_no_delivery_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(stopped_q) |-> !ring_axi_deliver_o);
+
   assert_inflight_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inflight_q[INFLIGHT_W-1]);
 
@@ -157,5 +199,9 @@ bind cm_dma_ring cm_dma_ring_checker #(
     .split_words_q      (split_words_q),
     .restart            (restart),
     .restart_load_q     (restart_load_q),
-    .draining           (ring_regs_status_o.draining)
+    .draining           (ring_regs_status_o.draining),
+    .enable             (enable),
+    .entry_open         (split_state_q == SPLIT_WRITE),
+    .entry_dropping     (split_state_q == SPLIT_DROP),
+    .ring_axi_deliver_o (ring_axi_deliver_o)
 );

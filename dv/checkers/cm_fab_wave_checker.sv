@@ -62,6 +62,7 @@ module cm_fab_wave_checker
 );
 
   localparam int unsigned HISTORY = 4096;
+  localparam longint HEAD_AGE_BOUND = 3520;
   localparam int unsigned WORDS = 2 ** WBUF_WORD_ADDR_W;
 
   typedef struct {
@@ -69,6 +70,7 @@ module cm_fab_wave_checker
     int unsigned seq;
     int unsigned samples;
     longint      gate;
+    longint      gate_slot;
   } request_t;
 
   // ==========================================================================
@@ -238,10 +240,11 @@ module cm_fab_wave_checker
     end else begin
       if (route && request_room) begin
         automatic request_t request;
-        request.channel = int'(request_header.channel);
-        request.seq     = int'(request_header.seq);
-        request.samples = int'(request_header.capture_len) + 1;
-        request.gate    = gate_sample(request_header, request_stamp);
+        request.channel   = int'(request_header.channel);
+        request.seq       = int'(request_header.seq);
+        request.samples   = int'(request_header.capture_len) + 1;
+        request.gate      = gate_sample(request_header, request_stamp);
+        request.gate_slot = request.gate < 0 ? now : slot_of_q[request.channel][request.gate%HISTORY];
         waiting_q.push_back(request);
       end
 
@@ -294,6 +297,12 @@ module cm_fab_wave_checker
 
   assert_request_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> order_ok);
+
+  // The head's 13-bit gate distance is exact only while the request is
+  // younger than 8,192 cycles, and the derived bound is far below that
+  assert_head_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    waiting_q.size() != 0 |-> now - 1 - head.gate_slot < HEAD_AGE_BOUND);
 
   assert_drop_needed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_late |-> drop_needed);
