@@ -221,9 +221,11 @@ front_regs_loss_o
 wbuf_feat_readback_o   in cycle c, the sample of the same channel READ_DELAY =
                        40 samples before the one on the pair stream in cycle c,
                        READ_DELAY_CYCLES = 80 cycles after it was live
-wbuf_fab_data_o        ready in the capture slot that accepts the held request,
-                       word valid from the macro output WBUF_CAPTURE_LATENCY =
-                       1 cycle later, registered only in cm_fab
+wbuf_fab_data_o        word valid from the macro output WBUF_CAPTURE_LATENCY =
+                       1 cycle after a read in a capture slot, which cm_fab
+                       predicts from the pair stream without waiting on ready
+                       (ready only marks the taking slot), registered only in
+                       cm_fab
 feat_arb_record_o      valid for one cycle, FEAT_LATENCY = 23 cycles after the
                        readback of the pulse's last long-gate sample
 =====================  ========================================================
@@ -369,13 +371,27 @@ which keeps free space from being overstated. A restart is taken only by a ring
 that is stopped or has been disabled since its last restart. The split address
 and the room to the ring end after a restart are added in two register stages,
 low half first, and loaded two cycles after the restart, before the space
-check lets the first entry in. cm_dma_axi
-arbitrates AW between the rings by burst and spends a turn when a burst is
-taken into its two-entry AW output buffer. W beats pass through a two-entry
-output buffer as well, so AWREADY and WREADY only move data between the output
-registers and no ring state depends on them in the same cycle. An order queue
-of 16 bursts sets the W order, and responses are registered before they reach
-the rings.
+check lets the first entry in.
+
+A disabled ring goes on taking and writing the words of an entry it has
+accepted, and reports DRAINING until the entry's last word, so a restart
+cannot cut it. A stopped ring takes the rest of the entry and discards it.
+A restart in the middle of that entry moves the splitter to its drop state,
+which discards words up to the entry's last word, so only a first word can
+start an entry after the restart. The entry was counted among the stop's
+drops and is not counted again.
+
+cm_dma_axi arbitrates AW between the rings by burst and spends a turn when a
+burst is taken into its two-entry AW output buffer. Each ring reports, from a
+flop, that it has an entry in delivery (a first word waiting at an open ring,
+an accepted entry still being split, or a burst not yet taken), and it never
+does while stopped. While the waveform ring reports it, the event ring's
+request is masked after one take until the waveform ring's next take, which
+keeps the drain of a staged entry within 110 cycles. W beats pass through a
+two-entry output buffer as well, so AWREADY and WREADY only move data between
+the output registers and no ring state depends on them in the same cycle. An
+order queue of 16 bursts sets the W order, and responses are registered before
+they reach the rings.
 
 A ring counts as busy from the take of a burst into the AXI port until its
 response has been passed back, and while any W beat of a taken burst is owed,
@@ -423,9 +439,19 @@ The first word is rewritten when the sample 4 x 256 + 3 places after its
 lane 0 is written, and a served window is read within WAVE_READ_BOUND = 96
 cycles of the live sample its decision used, so the late limit is
 1027 - 96 / 2 = 979. A late head is dropped at once, without waiting for the
-reader or the staging buffer. No request can therefore be older than about
-2,100 cycles when it reaches the head, and the record arrives within L_min
-of its trigger, so the 13-bit cycle difference of stage 3 never wraps.
+reader or the staging buffer, so a head leaves at most 1,966 cycles after
+its own gate start. A request can still reach the head older than that,
+because requests are in record order and a request ahead of it can have a
+later gate start. For requests X ahead of A, t_i(X) < t_i(A) gives
+
+    s_g(X) - s_g(A) < 2 (LONG(A) - LONG(X)) + 15 T + max(T - 1, 1)
+
+which is at most 2 (255 - 1) + 1,023 = 1,531 cycles at T = 64. A request is
+therefore at most 1,531 + 1,966 = 3,497 cycles past its gate start when it
+reaches the head (channel A with LONG = 255 and PRE = 0 behind channel B with
+LONG = 1 while the head waits for a staging slot), and it is dropped as late
+within its 8-cycle evaluation. The 13-bit cycle difference of stage 3 holds
+8,191 cycles, so it never wraps.
 
 A complete head is served when the reader is idle and the staging slot to be
 filled is free. The reader then asks the pair buffer for one word in every
@@ -528,13 +554,15 @@ cm_rel_checker         no late decision, no full queue, one strobe at a time
 cm_fab_checker         sink decode, occupancy, one drop per refused copy
 cm_fab_wave_checker    request order, window reads complete and not rewritten,
                        staged words against the live stream, entry framing,
-                       staging overflow, turns, drop count
+                       staging overflow, turns, drop count, head age
 cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads,
                        no update after the sweep of its bin
 cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers,
-                       quiet bus when not busy, no response across a restart
+                       quiet bus when not busy, no response across a restart,
+                       event bursts paced against waveform delivery
 cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting,
-                       nothing pending at a restart
+                       nothing pending at a restart, entry held by a disable,
+                       entry tail discarded across a restart
 cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================

@@ -661,8 +661,8 @@ to a word and reads only complete words. A turn is therefore spent only when a
 capture is served. The staging buffer
 holds two entries of the largest size, so the next capture is read while the
 previous one is written to memory. AXI backpressure stalls only the output of
-the staging buffer, never the engine, the release stage, the event ring or
-the reading of a capture.
+the staging buffer, never the engine, the release stage or the reading of a
+capture. It reaches the event ring only through the shared AXI port.
 
 The pair buffer keeps the last 1,024 samples of each channel. A request that
 would still be reading when the oldest sample of its window is overwritten is
@@ -748,22 +748,57 @@ largest capture length N_max of the channels that route to the waveform sink.
      - 65 buffer words at most, read in six of every eight cycles
    * - Drain of a staged entry
      - 110
-     - 66 words, and at most one event burst of 5 beats after each of its at
-       most 7 bursts, with the start of the output pipeline
+     - 66 words, and at most one event burst of 5 beats before each of its at
+       most 7 bursts (section 12.3), with the start of the output pipeline
    * - Queue
      - 8 drains
      - 8 requests, each served when a staging slot is freed
 
-A request is therefore served within W = 2 N_max + 8 x 110 + 20 cycles of its
-record, which is 1,412 cycles for N_max = 256, because the requests ahead of
-it each wait at most for their own last sample and then for one drain. A
-request served while sample g is fewer than 976 samples behind the newest
-sample of its channel is read completely before the buffer word holding
-sample g is rewritten. The record arrives at most L_min - 5 cycles after the
-trigger, so with the AXI port always ready no capture is dropped at its start
-when 2 PRE + L_min + W is at most 1,940 cycles for every channel that routes
-to the waveform sink. A copy that finds eight requests waiting is dropped in
-any case (section 11).
+A request is therefore served within W_cap = 2 N_max + 8 x 110 + 20 cycles of
+its record, which is 1,412 cycles for N_max = 256, because the requests ahead
+of it each wait at most for their own last sample and then for one drain. The
+drain term holds whatever the event ring's backlog, because the AXI port
+grants the event ring at most one burst between two waveform bursts while a
+waveform entry is in delivery (section 12.3). A request served while sample g
+is fewer than 976 samples behind the newest sample of its channel is read
+completely before the buffer word holding sample g is rewritten. The record
+arrives at most L_min - 5 cycles after the trigger, so with the AXI port
+always ready no capture is dropped at its start when 2 PRE + L_min + W_cap is
+at most 1,940 cycles for every channel that routes to the waveform sink. A
+copy that finds eight requests waiting is dropped in any case (section 11).
+
+The pair buffer's 1,024 samples set this horizon, and at long settings it
+holds fewer requests than the queue. A request whose read has not started
+when the newest sample of its channel is 982 samples after sample g is dropped
+at the head and counted in FAB_DROP_WAVE (section 11.1), even with both rings
+empty and the AXI port always ready. The capacity at the longest
+settings is given in the following table for a sixteen-channel coincidence
+(all triggers at one edge, N = 256, the AXI port always ready), derived from
+the parts above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Quantity
+     - Value
+   * - Settings
+     - T = 64, LONG = 255, PRE = 16, L_min = 1,699
+   * - Records
+     - one every T = 64 cycles, the last at most 1,726 cycles (863 samples)
+       after its gate start
+   * - Time left for the last record
+     - 216 cycles after its 10 cycles of evaluation, fewer than two drains
+   * - Starts, in cycles after the gate start
+     - the first by 776 and the second one read (89) later, then one per
+       drain (110), from 975 on
+   * - Captures served
+     - at least 11 of the 16
+   * - Captures dropped
+     - at most 5, the last in record order, at the head
+
+A request that reaches the fabric behind two staged entries at these settings
+is therefore dropped, whatever the free space of the waveform ring.
 
 12 Rings
 ========
@@ -849,7 +884,12 @@ whichever comes first, so no burst crosses a 4 KB boundary or the ring end.
 The two rings share the AW and W channels, alternating by burst when both have
 one ready. A ring's turn is spent only when its burst is taken into the AXI
 port's two-entry output buffer, from which every burst is issued in the order
-taken, so a burst granted is always served. W beats
+taken, so a burst granted is always served. While the waveform ring is
+delivering an entry (from its first word waiting until its last burst is
+taken), the event ring is granted at most one burst between two waveform
+bursts, even when the waveform ring has no burst ready. A waveform burst is
+requested only once all its words are queued, and the limit keeps a
+backlogged event ring from filling those gaps. W beats
 follow the AW order and never precede their burst's AW handshake. Several
 bursts can be outstanding. Payloads are stable while valid is high and ready
 is low.
@@ -876,6 +916,19 @@ RING_CTRL.ENABLE = 0 disables the ring. Its accepted bursts finish (DRAINING
 meanwhile) and commit, and every later entry is dropped and counted. A
 disabled ring drops and counts every entry routed to it. Drop counts and the
 watermark cause can lag the event that causes them by a few cycles.
+
+An entry is in delivery from the take of its first word to the take of its
+last, and the sink can still be delivering it after its ring stops or is
+disabled. The outcome is defined as follows.
+
+- An entry accepted before a disable is written whole and committed. DRAINING
+  stays set until its last word is taken and every one of its bursts has
+  returned its response, so a restart is refused until then.
+- After a stop, the rest of the entry in delivery is discarded up to its last
+  word, also when the ring is restarted in the meantime. The restarted ring
+  takes only a first word as the start of an entry, so the tail is never
+  read as a header. The entry is counted once in RING_DROPS, with the other
+  entries dropped by the stop.
 
 13 Histogram
 ============
@@ -1369,6 +1422,11 @@ listed below.
        within a ring is entry order.
    * - Capture requests of several channels
      - Served in record order, one at a time.
+   * - A restart and an entry in delivery
+     - After a disable the entry is written whole, and the restart is
+       refused until it has committed. After a stop the entry's tail is
+       discarded up to its last word, even across the restart, and the
+       entry is counted once in RING_DROPS (section 12.4).
    * - A CH_SINKS write and a record of that channel at one edge
      - The record is routed, and its capture length taken, with the old or
        the new value (order free).
