@@ -797,8 +797,9 @@ the parts above.
    * - Captures dropped
      - at most 5, the last in record order, at the head
 
-A request that reaches the fabric behind two staged entries at these settings
-is therefore dropped, whatever the free space of the waveform ring.
+A request whose record reaches the fabric 1,726 cycles after its gate start
+(the latest at these settings) while two entries are staged and not yet
+drained is therefore dropped, whatever the free space of the waveform ring.
 
 12 Rings
 ========
