@@ -798,8 +798,10 @@ the parts above.
      - at most 5, the last in record order, at the head
 
 A request whose record reaches the fabric 1,726 cycles after its gate start
-(the latest at these settings) while two entries are staged and not yet
-drained is therefore dropped, whatever the free space of the waveform ring.
+(the latest at these settings) is therefore served when at most one drain
+must finish before a staging slot is free for it. When two or more must
+finish first (two staged entries and a request ahead of it, for example), it
+can be dropped, whatever the free space of the waveform ring.
 
 12 Rings
 ========
