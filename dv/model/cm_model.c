@@ -1188,11 +1188,14 @@ typedef struct {
   int64_t  start;
   int      length;
   int64_t  decide;
+  int64_t  gate;
   uint64_t header[2];
 } wave_request_t;
 
 typedef struct {
   int      count;
+  int64_t  decide;
+  int64_t  gate;
   uint64_t words[WAVE_WORDS_MAX];
 } wave_entry_t;
 
@@ -1215,6 +1218,8 @@ typedef struct {
   wave_fifo_t requests;
   wave_fifo_t entries;
   int         draining[2];
+  int64_t     last_decide;
+  int64_t     last_gate;
 
   uint32_t requested;
   uint32_t unfinished;
@@ -1277,6 +1282,7 @@ static void wave_request(const record_t *record, int length) {
   request.start     = (record->slot - wave.seed_slot[ch]) / 2 - cfg->pre;
   request.header[0] = (word0 & 0x0000FFFFFFFFFFFFull) | ((uint64_t)length << 48);
   request.header[1] = (word1 & 0x000FFFFFFFFFFFFFull) | (flags << 52);
+  request.gate      = wave.seed_slot[ch] + 2 * request.start;
   if (!wave.seeded[ch]) {
     fprintf(stderr, "cm_model: capture request on channel %d before its first sample\n", ch);
     return;
@@ -1330,6 +1336,8 @@ static void wave_advance(void) {
     }
     memset(&entry, 0, sizeof(entry));
     entry.count    = 2 + (request->length + 3) / 4;
+    entry.decide   = request->decide;
+    entry.gate     = request->gate;
     entry.words[0] = request->header[0];
     entry.words[1] = request->header[1];
     for (index = 0; index < request->length; index++) {
@@ -1365,6 +1373,8 @@ int cm_model_next_wave(uint32_t *words, int *count) {
     words[2 * index]     = (uint32_t)entry->words[index];
     words[2 * index + 1] = (uint32_t)(entry->words[index] >> 32);
   }
+  wave.last_decide = entry->decide;
+  wave.last_gate   = entry->gate;
   wave_fifo_pop(&wave.entries);
   return 1;
 }
@@ -1383,4 +1393,9 @@ void cm_model_ring_draining(int ring, int draining) {
   if (ring >= 0 && ring < 2) {
     wave.draining[ring] = draining != 0;
   }
+}
+
+void cm_model_wave_times(int64_t *decide, int64_t *gate) {
+  *decide = wave.last_decide;
+  *gate   = wave.last_gate;
 }

@@ -94,6 +94,10 @@ int cm_model_next_wave(uint32_t *words, int *count);
 // for their window.
 uint32_t cm_model_wave_count(int which);
 
+// Edges of the entry last given by cm_model_next_wave: the decision edge t_d
+// of its record and the slot edge of its first sample g.
+void cm_model_wave_times(int64_t *decide, int64_t *gate);
+
 // The testbench tells the model that a ring is DRAINING, from responses it
 // holds back itself, because a RING_CTRL.ENABLE = 1 write is then refused.
 void cm_model_ring_draining(int ring, int draining);

@@ -105,6 +105,16 @@ module cm_tb_axi_mem
   bit          next_known[2];
   int unsigned entries_started[2];
 
+  // Edge of the first W beat of each waveform entry, by channel and sequence
+  longint      wave_first_beat[int unsigned];
+
+  // Alternation between the rings: bursts of one ring taken in a row while
+  // the other ring's entry is part way through, whose next burst is ready
+  bit          alternation_check;
+  int unsigned other_bursts[2];
+  int unsigned alternation_faults;
+  int unsigned alternation_chances;
+
   burst_t    aw_queue[$];
   response_t b_queue [$];
   int unsigned beat;
@@ -391,10 +401,12 @@ module cm_tb_axi_mem
       tb_error($sformatf("AXI: ring %0d burst at 0x%08h, expected at 0x%08h", id, burst.addr,
                          next_addr[id]));
     end
+    if (alternation_check) check_alternation(id, burst.addr);
     if (entry_left[id] == 0) begin
       entries_started[id]++;
       if (id == 0) words = EVENT_WORDS;
       else begin
+        wave_first_beat[32'({wdata[3:0], wdata[23:8]})] = tb_edge;
         words = WAVE_HEADER_WORDS + (int'(wdata[56:48]) + 3) / 4;
         if (wdata[56:48] == 0 || int'(wdata[56:48]) > CAPTURE_MAX) begin
           tb_error($sformatf("AXI: waveform entry at 0x%08h gives N = %0d", burst.addr,
@@ -419,6 +431,28 @@ module cm_tb_axi_mem
     next_addr[id] = burst.addr + 8 * (burst.len + 1);
     if (ring_size[id] != 0 && next_addr[id] >= ring_end) next_addr[id] = ring_base[id];
     next_known[id] = ring_size[id] != 0;
+  endfunction
+
+  // At most one burst of a ring between two bursts of one entry of the other
+  function automatic void check_alternation(int unsigned id, int unsigned addr);
+    int unsigned other;
+    other = 1 - id;
+    other_bursts[id] = 0;
+    if (entry_left[other] == 0) return;
+    alternation_chances++;
+    other_bursts[other]++;
+    if (other_bursts[other] > 1) begin
+      alternation_faults++;
+      tb_error($sformatf("AXI: ring %0d burst at 0x%08h is its second in a row while ring %0d has an entry part way through",
+                         id, addr, other));
+    end
+  endfunction
+
+  function automatic void alternation_start();
+    alternation_check   = 1'b1;
+    other_bursts        = '{0, 0};
+    alternation_faults  = 0;
+    alternation_chances = 0;
   endfunction
 
   // Ready and response for the next edge; BVALID holds until taken

@@ -1346,6 +1346,9 @@ module cm_tb_test
       "capture_reset": capture_reset();
       "idle_aw_pending": idle_aw_pending();
       "restart_old_b": restart_old_b();
+      "restart_mid_entry": restart_mid_entry();
+      "capture_drain_budget": capture_drain_budget();
+      "capture_capacity": capture_capacity();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

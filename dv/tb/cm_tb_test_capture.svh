@@ -319,6 +319,7 @@
     cm_tb.u_ring.configure(RING_ADDR, 'h10000);
     cm_tb.u_wave.configure(WAVE_ADDR, 'h40000);
     cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    cm_tb.u_axi.alternation_start();
     capture_begin();
     host_start(4000);
     wave_host_start(4000);
@@ -331,6 +332,8 @@
     end
     capture_stop("capture_wait", 1'b0, 1'b0);
     capture_figures("capture_wait", 0, 0);
+    capture_wait_check("capture_wait", 256);
+    alternation_report("capture_wait", 0);
   endtask
 
   // ==========================================================================
@@ -730,4 +733,327 @@
     if (cm_tb.u_ring.matched != 9) begin
       tb_error($sformatf("restart_old_b: %0d records matched, expected 9", cm_tb.u_ring.matched));
     end
+  endtask
+
+  // ==========================================================================
+  // Restart with an entry in delivery
+  // ==========================================================================
+  localparam int unsigned SINKS_EVENT_ONLY = 'h249;
+  localparam int unsigned SINKS_WAVE_ONLY  = 'h492;
+
+  task automatic ring_consume(input bit wave_ring);
+    if (wave_ring) cm_tb.u_wave.consume();
+    else cm_tb.u_ring.consume();
+  endtask
+
+  task automatic ring_read_ptr(input bit wave_ring, output int unsigned value);
+    value = wave_ring ? cm_tb.u_wave.read_ptr : cm_tb.u_ring.read_ptr;
+  endtask
+
+  // RING_WPTR must equal RING_RPTR at the restart and stay there while no
+  // new entry is routed
+  task automatic restart_pointer_check(input bit wave_ring, input string label);
+    int unsigned ring;
+    int unsigned value;
+    int unsigned read_ptr;
+    ring = wave_ring ? RING_WAVE : RING_EVENT;
+    cm_tb.u_apb.read_ok(ring + RING_STATUS, value);
+    if (value[RING_ST_STOPPED] || !value[RING_ST_ENABLED]) begin
+      tb_error($sformatf("%s: RING_STATUS 0x%02h after the restart", label, value));
+    end
+    for (int check = 0; check < 3; check++) begin
+      cm_tb.u_apb.read_ok(ring + RING_WPTR, value);
+      ring_read_ptr(wave_ring, read_ptr);
+      if (value != read_ptr) begin
+        tb_error($sformatf("%s: RING_WPTR 0x%0h %0d cycles after the restart, RING_RPTR 0x%0h",
+                           label, value, 200 * check, read_ptr));
+      end
+      cycles(200);
+    end
+  endtask
+
+  // One whole entry is written and read, then the next is interrupted after
+  // its first bursts by ENABLE = 0 or by a SLVERR on its first burst, and
+  // the ring is restarted as soon as DRAINING clears. Waveform entries of
+  // 66 words take bursts of 16, 16, 16, 16 and 2 beats. The event ring sits
+  // 40 bytes below a 4 KB boundary, so its second record takes two bursts.
+  task automatic restart_case(input bit wave_ring, input bit slave_error);
+    string       label;
+    int unsigned ring;
+    int unsigned value;
+    int unsigned read_ptr;
+    int unsigned entry_bytes;
+    int          id;
+    int          first;
+    int          taken;
+    int          matched;
+    int          missing;
+    int          drops;
+    label       = $sformatf("restart_mid_entry %s ring, %s", wave_ring ? "waveform" : "event",
+                            slave_error ? "SLVERR on the first burst" : "ENABLE = 0");
+    ring        = wave_ring ? RING_WAVE : RING_EVENT;
+    id          = wave_ring ? 1 : 0;
+    entry_bytes = wave_ring ? 16 + 8 * 64 : EVENT_BYTES;
+    taken       = wave_ring && !slave_error ? 2 : 1;
+
+    // Rings set up afresh
+    cm_tb.u_apb.write(RING_EVENT + RING_CTRL, 0);
+    cm_tb.u_apb.write(RING_WAVE + RING_CTRL, 0);
+    wait_idle_body(20000, $sformatf("%s: rings disabled", label));
+    cm_tb.u_ring.configure(32'h0020_0FC8, 'h1000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h10000);
+    for (int ch = 0; ch < 2; ch++) begin
+      capture_sinks(ch, wave_ring ? SINKS_WAVE_ONLY : SINKS_EVENT_ONLY, 256);
+    end
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    capture_begin();
+    samples(80);
+
+    // Whole entry
+    fire(0, 1.0, amplitude(1000, 5000), coin());
+    samples(latency / 2 + 800);
+    ring_consume(wave_ring);
+    ring_read_ptr(wave_ring, read_ptr);
+    if (read_ptr != entry_bytes) begin
+      tb_error($sformatf("%s: RING_RPTR 0x%0h after the first entry, expected 0x%0h", label,
+                         read_ptr, entry_bytes));
+    end
+
+    // Interrupted entry
+    first = int'(cm_tb.u_axi.burst_count[id]);
+    if (slave_error) cm_tb.u_axi.add_error(id, first, 2'b10);
+    cm_tb.u_axi.aw_credit = taken;
+    fire(1, 1.0, amplitude(1000, 5000), coin());
+    aw_waiting_wait(id, latency + 4000, label);
+    if (int'(cm_tb.u_axi.burst_count[id]) != first + taken) begin
+      tb_error($sformatf("%s: %0d bursts taken before the stall, expected %0d", label,
+                         int'(cm_tb.u_axi.burst_count[id]) - first, taken));
+    end
+    if (slave_error) begin
+      ring_status_wait(ring, RING_ST_STOPPED, 1'b1, 2000, label);
+    end else begin
+      cm_tb.u_apb.write(ring + RING_CTRL, 0);
+    end
+    cm_tb.u_apb.read_ok(ring + RING_STATUS, value);
+    if (!value[RING_ST_DRAINING]) begin
+      tb_error($sformatf("%s: RING_STATUS 0x%02h not DRAINING with a burst waiting for AWREADY",
+                         label, value));
+    end
+
+    // Refused while DRAINING, which the held AWREADY makes certain
+    cm_tb.u_wave.model_draining(id, 1'b1);
+    cm_tb.u_apb.write_refused(ring + RING_CTRL, 1, 'hF);
+    cm_tb.u_wave.model_draining(id, 1'b0);
+
+    // Port released, restart as soon as DRAINING clears
+    cm_tb.u_axi.aw_credit = -1;
+    ring_status_wait(ring, RING_ST_DRAINING, 1'b0, 4000, label);
+    if (!slave_error) ring_consume(wave_ring);
+    if (wave_ring) cm_tb.u_wave.restart();
+    else cm_tb.u_ring.restart();
+    restart_pointer_check(wave_ring, label);
+    if (slave_error) cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << (wave_ring ? IRQ_WAVE_ERROR : IRQ_EVENT_ERROR));
+
+    // Later entries land framed from the read pointer
+    for (int index = 0; index < 4; index++) begin
+      fire(index % 2, 1.0, amplitude(500, 5000), coin());
+      samples(400);
+    end
+    samples(latency / 2 + 400);
+    capture_stop(label, !wave_ring, wave_ring);
+
+    // ENABLE = 0 commits the entry in delivery whole; a stop drops it and
+    // counts it once
+    matched = wave_ring ? int'(cm_tb.u_wave.matched) : int'(cm_tb.u_ring.matched);
+    missing = wave_ring ? int'(cm_tb.u_wave.missing) : int'(cm_tb.u_ring.missing);
+    drops   = wave_ring ? int'(cm_tb.u_wave.ring_drops) : int'(cm_tb.u_ring.drops_counted);
+    if (matched != (slave_error ? 5 : 6) || missing != (slave_error ? 1 : 0) || drops != missing) begin
+      tb_error($sformatf("%s: %0d entries written, %0d missing, %0d drops counted, expected %0d, %0d and %0d",
+                         label, matched, missing, drops, slave_error ? 5 : 6, slave_error ? 1 : 0,
+                         slave_error ? 1 : 0));
+    end
+  endtask
+
+  task automatic restart_mid_entry();
+    boot();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels(16'h0003);
+    load_model("model_one_tree.apb");
+    safe_latency();
+    for (int wave_ring = 1; wave_ring >= 0; wave_ring--) begin
+      for (int slave_error = 0; slave_error < 2; slave_error++) begin
+        restart_case(wave_ring[0], slave_error[0]);
+      end
+    end
+    if (cm_tb.u_axi.errors_sent != 2) begin
+      tb_error($sformatf("restart_mid_entry: %0d error responses sent, 2 planned", cm_tb.u_axi.errors_sent));
+    end
+  endtask
+
+  // ==========================================================================
+  // Drain budget with a backlogged event ring
+  // ==========================================================================
+  // One drain of a staged entry.
+  localparam int DRAIN_CYCLES = 110;
+
+  // The first beat of an entry follows the start of its read by at most the
+  // drain of the one entry staged ahead of it.
+  task automatic capture_wait_check(input string label, input int n_max);
+    int     bound;
+    longint limit;
+    bound = 2 * n_max + 8 * DRAIN_CYCLES + 20 + DRAIN_CYCLES;
+    limit = longint'(bound);
+    $display("CAPTURE %s: largest wait from record to first beat %0d cycles, bound W_cap + drain = %0d",
+             label, cm_tb.u_wave.wait_max, limit);
+    if (cm_tb.u_wave.matched > 0 && cm_tb.u_wave.wait_max < 0) begin
+      tb_error($sformatf("%s: no first beat seen for a written entry", label));
+    end
+    if (cm_tb.u_wave.wait_max > limit) begin
+      tb_error($sformatf("%s: an entry's first beat came %0d cycles after its record (%s), above %0d",
+                         label, cm_tb.u_wave.wait_max, cm_tb.u_wave.wait_max_entry, limit));
+    end
+  endtask
+
+  task automatic alternation_report(input string label, input int minimum);
+    $display("CAPTURE %s: %0d bursts taken while the other ring had an entry part way, %0d alternation faults",
+             label, cm_tb.u_axi.alternation_chances, cm_tb.u_axi.alternation_faults);
+    if (cm_tb.u_axi.alternation_chances < minimum) begin
+      tb_error($sformatf("%s: %0d bursts interleaved with entries in delivery, fewer than %0d, so the event ring was not backlogged",
+                         label, cm_tb.u_axi.alternation_chances, minimum));
+    end
+  endtask
+
+  // Channels 0 to 7 route every record to both rings with N = 256 and pulse
+  // together, so eight captures are queued. Channels 8 to 15 pulse with
+  // them and also at 8 Mcps into the event ring alone, which keeps it
+  // backlogged. L = L_min keeps the effective dead time short. At T = 1,
+  // LONG = 16 and PRE = 8 the condition of the request wait holds, so no
+  // capture may be dropped.
+  task automatic capture_drain_budget();
+    int unsigned minimum;
+    int          wait_cap;
+    string       label;
+    label = "capture_drain_budget";
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 1.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      cm_tb.u_apb.write(ch_reg(ch, CH_GATE0), 'h04100808);
+      cm_tb.u_apb.write(ch_reg(ch, CH_GATE1), 'h80000A06);
+      capture_sinks(ch, ch < 8 ? SINKS_BOTH_RINGS : SINKS_EVENT_ONLY, 256);
+    end
+    load_model("model_one_tree.apb");
+    wait_calc();
+    cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
+    cm_tb.u_apb.write(REG_LATENCY, minimum);
+    latency  = int'(minimum);
+    wait_cap = 2 * 256 + 8 * DRAIN_CYCLES + 20;
+    tb_note($sformatf("%s: 2 PRE + L_min + W_cap = %0d cycles", label, 2 * 8 + int'(minimum) + wait_cap));
+    if (2 * 8 + int'(minimum) + wait_cap > 1940) tb_error($sformatf("%s: settings outside the no-drop condition", label));
+    cm_tb.u_ring.configure(RING_ADDR, 'h2000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    cm_tb.u_axi.alternation_start();
+    capture_begin();
+    host_start(800);
+    wave_host_start(4000);
+    samples(80);
+    for (int ch = 8; ch < NUM_CHANNELS; ch++) pg_set(ch, "rate_cps", 8.0e6);
+    samples(400);
+    for (int round = 0; round < 8; round++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) fire(ch, 1.0 + prng_range(prng, 0, 3), amplitude(500, 5000), coin());
+      samples(1500);
+    end
+    for (int ch = 8; ch < NUM_CHANNELS; ch++) pg_set(ch, "rate_cps", 0.0);
+    samples(600);
+    capture_stop(label, 1'b1, 1'b0);
+    capture_figures(label, 0, 0);
+    if (cm_tb.u_wave.matched != 64) begin
+      tb_error($sformatf("%s: %0d entries written, 64 captures requested", label, cm_tb.u_wave.matched));
+    end
+    tb_note($sformatf("%s: FAB_DROP_EVENT and event RING_DROPS %0d", label, cm_tb.u_ring.drops_counted));
+    capture_wait_check(label, 256);
+    alternation_report(label, 2 * 64);
+  endtask
+
+  // ==========================================================================
+  // Capacity at the longest settings
+  // ==========================================================================
+  // At T = 64, LONG = 255, PRE = 16 and N = 256 records of a sixteen-channel
+  // coincidence leave the engine 64 cycles apart. At least 11 of them are
+  // served, and at most 5 are dropped, the last in record order, at the head
+  // of the queue and counted in FAB_DROP_WAVE.
+  task automatic capture_capacity();
+    string label;
+    int    served;
+    int    first_dropped;
+    bit    order_broken;
+    label = "capture_capacity";
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 1.0);
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      cm_tb.u_apb.write(ch_reg(ch, CH_GATE0), 'h08FF1010);
+      capture_sinks(ch, SINKS_BOTH_RINGS, 256);
+    end
+    load_random_model(64);
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_wave.configure(WAVE_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 0);
+    cm_tb.u_axi.alternation_start();
+    for (int round = 0; round < 3; round++) begin
+      string round_label;
+      round_label = $sformatf("%s round %0d", label, round);
+      capture_begin();
+      host_start(2000);
+      wave_host_start(2000);
+      samples(80);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) fire(ch, 1.0, amplitude(500, 5000), coin());
+      samples(4000);
+      capture_stop(round_label, 1'b0, 1'b1);
+      capture_figures(round_label, 0, 0);
+
+      // Served requests form a prefix of the record order
+      served        = 0;
+      first_dropped = -1;
+      order_broken  = 1'b0;
+      foreach (cm_tb.u_wave.outcomes[index]) begin
+        if (cm_tb.u_wave.outcomes[index].written) begin
+          served++;
+          if (first_dropped >= 0) order_broken = 1'b1;
+        end else if (first_dropped < 0) begin
+          first_dropped = index;
+        end
+        tb_note($sformatf("%s: request %0d ch %0d, g %0d samples behind at its record, %s", round_label,
+                          index, cm_tb.u_wave.outcomes[index].channel,
+                          (cm_tb.u_wave.outcomes[index].decide - cm_tb.u_wave.outcomes[index].gate) / 2,
+                          cm_tb.u_wave.outcomes[index].written
+                            ? $sformatf("first beat %0d cycles after it",
+                                        cm_tb.u_wave.outcomes[index].first_beat - cm_tb.u_wave.outcomes[index].decide)
+                            : "dropped"));
+      end
+      if (cm_tb.u_wave.outcomes.size() != NUM_CHANNELS) begin
+        tb_error($sformatf("%s: %0d capture requests in the model, 16 pulses fired", round_label,
+                           cm_tb.u_wave.outcomes.size()));
+      end
+      if (served < 11) begin
+        tb_error($sformatf("%s: %0d captures served, expected at least 11", round_label, served));
+      end
+      if (order_broken) tb_error($sformatf("%s: a capture was served after a dropped one", round_label));
+      if (cm_tb.u_wave.fab_drops != NUM_CHANNELS - served || cm_tb.u_wave.ring_drops != 0) begin
+        tb_error($sformatf("%s: FAB_DROP_WAVE %0d and RING_DROPS %0d, expected %0d and 0", round_label,
+                           cm_tb.u_wave.fab_drops, cm_tb.u_wave.ring_drops, NUM_CHANNELS - served));
+      end
+      capture_wait_check(round_label, 256);
+    end
+    alternation_report(label, 0);
   endtask

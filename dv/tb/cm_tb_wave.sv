@@ -12,6 +12,7 @@ module cm_tb_wave
   import "DPI-C" function int cm_model_next_wave(output int unsigned words[132], output int count);
   import "DPI-C" function int unsigned cm_model_wave_count(input int which);
   import "DPI-C" function void cm_model_ring_draining(input int ring, input int draining);
+  import "DPI-C" function void cm_model_wave_times(output longint decide, output longint gate);
 
   localparam int WORDS_MAX = WAVE_HEADER_WORDS + WAVE_SAMPLE_WORDS_MAX;
 
@@ -19,6 +20,16 @@ module cm_tb_wave
     int          count;
     logic [63:0] word[WORDS_MAX];
   } entry_t;
+
+  // Fate of one model entry in the last check
+  typedef struct {
+    int unsigned channel;
+    int unsigned seq;
+    longint      decide;
+    longint      gate;
+    bit          written;
+    longint      first_beat;
+  } outcome_t;
 
   int unsigned base;
   int unsigned size;
@@ -35,6 +46,9 @@ module cm_tb_wave
   longint      samples_matched;
   longint      saturated_matched;
   longint      repeated_matched;
+  outcome_t    outcomes[$];
+  longint      wait_max;
+  string       wait_max_entry;
 
   // Totals over every check of the test
   longint      total_entries;
@@ -180,11 +194,19 @@ module cm_tb_wave
     int          next;
 
     consume_body();
+    outcomes.delete();
     while (cm_model_next_wave(words, count) != 0) begin
-      entry_t entry;
+      entry_t   entry;
+      outcome_t outcome;
       entry.count = count;
       for (int word = 0; word < WORDS_MAX; word++) entry.word[word] = {words[2*word+1], words[2*word]};
       expected.push_back(entry);
+      cm_model_wave_times(outcome.decide, outcome.gate);
+      outcome.channel    = entry_channel(entry);
+      outcome.seq        = entry_seq(entry);
+      outcome.written    = 1'b0;
+      outcome.first_beat = -1;
+      outcomes.push_back(outcome);
     end
     model_entries = expected.size();
 
@@ -200,6 +222,8 @@ module cm_tb_wave
     saturated_matched = 0;
     repeated_matched  = 0;
     next            = 0;
+    wait_max        = -1;
+    wait_max_entry  = "";
     foreach (entries[index]) begin
       int found;
       found = -1;
@@ -237,7 +261,17 @@ module cm_tb_wave
         $display("    expected %s", describe(expected[found]));
         $display("    seen     %s", describe(entries[index]));
       end else begin
+        int unsigned key;
         matched++;
+        key = 32'({entries[index].word[0][3:0], entries[index].word[0][23:8]});
+        outcomes[found].written = 1'b1;
+        if (cm_tb.u_axi.wave_first_beat.exists(key)) begin
+          outcomes[found].first_beat = cm_tb.u_axi.wave_first_beat[key];
+          if (outcomes[found].first_beat - outcomes[found].decide > wait_max) begin
+            wait_max       = outcomes[found].first_beat - outcomes[found].decide;
+            wait_max_entry = describe(entries[index]);
+          end
+        end
         bytes_matched += 8 * entries[index].count;
         samples_matched += longint'(entry_length(entries[index]));
         for (int sample = 0; sample < int'(entry_length(entries[index])); sample++) begin
@@ -275,6 +309,10 @@ module cm_tb_wave
     $display("WAVE %s: %0d model entries, %0d written and matched (%0d bytes, %0d samples), %0d missing, FAB_DROP_WAVE %0d, RING_DROPS %0d",
              label, model_entries, matched, bytes_matched, samples_matched, missing, fab_drops,
              ring_drops);
+    if (wait_max >= 0) begin
+      $display("WAVE %s: largest wait from record to first beat %0d cycles (%s)", label, wait_max,
+               wait_max_entry);
+    end
     entries.delete();
   endtask
 
