@@ -76,7 +76,7 @@ include tools/tools.mk
 # ============================================================================
 .PHONY: ci lint lint-sim lint-syn test elab synth formal mutants coverage pnr pnr-report equiv gate clean
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 lint: lint-sim lint-syn
 
