@@ -198,7 +198,114 @@ held for the plan is listed below with the outcome in the design.
        cleared it.
      - hist_clear_race, histogram
 
-3 Consequence of the requirements
+3 Review of waveform capture
+============================
+
+Waveform capture changed the architecture, so its plan was reviewed in the
+same way, from the requirements and the documents only. The findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A 66-word waveform entry is in delivery when RING_CTRL.ENABLE = 0 is
+       written after two of its five bursts. DRAINING clears with their
+       responses, the host re-enables the ring, and the rest of the entry
+       would reach the restarted ring, which could take a sample word as a
+       header. An error stop on the entry's first burst gives the same.
+     - high
+     - The design was already safe, and the rule is now stated. After a
+       disable the entry in delivery is written whole, and DRAINING lasts
+       until it commits. After a stop its tail is discarded, counted once
+       among the stop's drops, and a restart never sees part of an entry.
+     - restart_mid_entry (both rings, disable and error response),
+       wave_ring_disable, wave_ring_error
+   * - 18
+     - The drain time of a staged entry assumed at most one event burst
+       after each waveform burst, but a waveform burst is requested only
+       when its words are queued, so a backlogged event ring could take up
+       to three bursts in each gap. At T = 1, LONG = 16 and PRE = 8 the
+       eighth of eight queued captures would be dropped although the
+       stated condition held.
+     - medium
+     - While a waveform entry is in delivery the AXI port grants the event
+       ring at most one burst between two waveform bursts.
+     - capture_drain_budget, training_capture
+   * - 19
+     - At T = 64, LONG = 255 and PRE = 16 a record arrives up to 863
+       samples after its gate start, so in a sixteen-channel coincidence
+       with the AXI port ready some captures would be dropped at the head
+       of the queue, while the requirements read as if captures are lost
+       only when a ring is full.
+     - medium
+     - None in the design, because the pair buffer's 1,024 samples set the
+       horizon within the area budget. The specification states the
+       capacity (at least 11 of 16 served, the rest dropped and counted in
+       FAB_DROP_WAVE), and the README lists it as a known issue.
+     - capture_capacity
+   * - 20
+     - The specification said AXI backpressure never stalls the event ring,
+       the symbol W named both the engine wait and the capture wait, the
+       age of a request at the queue head was given as about 2,100 cycles
+       where 3,497 can occur, and the pair buffer was described as waiting
+       on its ready.
+     - low
+     - The text was corrected. W_cap names the capture wait, and the head
+       age bound is derived and checked by an assertion, which also shows
+       that the 13-bit stamp difference cannot wrap.
+     - capture_windows, capture_wait
+
+4 Findings during design
+========================
+
+The design and verification work found the cases below. Each is a limit of
+the design or of its checks rather than a fault of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Case
+     - Severity
+     - Outcome
+     - Covered by
+   * - 21
+     - Keeping the feature record only in the holding slot. At T = 1 with a
+       dead time of 10 samples the next pulse of a channel finishes its
+       record one cycle before its holding edge, while the previous pulse
+       can wait in the slot 16 edges longer.
+     - high
+     - Both copies are kept, and the copy in cm_feat was narrowed instead
+       (stamps and sequence numbers rebuilt at the record).
+     - gate_edges, back_to_back_T1, all_channels_lmin_T1
+   * - 22
+     - Two pulses closer than the derivative lag share one rising edge, and
+       a pulse with no rising edge of its own takes the first edge of its
+       dead period as its own. The later pulse is then neither a decision
+       nor a counted loss (20 of 1,602 pulses at 1 Mcps).
+     - medium
+     - None. The specification defines losses by rising edges, and PU_THR
+       must be set below the rise of the smallest pulse to be counted. The
+       README lists it as a known issue.
+     - loss_accounting (merged pulses counted apart)
+   * - 23
+     - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3
+       and more. At four channels the largest wait is 3 T + 1 on odd
+       channels and 3 T on even ones.
+     - low
+     - None needed, the bound is safe and L_min is at most T - 2 cycles
+       larger than necessary.
+     - make formal, task arb (ap_wait_tight)
+
+5 Consequence of the requirements
 =================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
