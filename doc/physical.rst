@@ -100,6 +100,8 @@ and macro area and slack is in picoseconds.
 
 cm_pair, cm_arb, cm_dma and cm_fab were laid out from the RTL that holds the
 waveform capture path, the current trigger rules and cm_pair inside cm_top.
+cm_dma was laid out once more after the pacing of event bursts during a
+waveform entry was added to its AXI port.
 The other six blocks keep the figures of their earlier layout, because their
 RTL and the package types they use have not changed since.
 
@@ -112,7 +114,7 @@ cm_rel       9,804       0     1,339    42.4     290.9      75.2     930.5      
 cm_regs     40,297       0     5,552    45.9     377.3      81.1    1032.8      37.6         0    0  pass
 cm_adc       4,612       0       559    15.0     868.3      87.4    1202.1      40.0         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
-cm_dma      23,265       0     3,283    42.8     105.0      62.1     824.1      28.3         0    0  pass
+cm_dma      23,084       0     3,281    42.8     136.6      60.9     838.6      27.4         0    0  pass
 cm_arb      21,197       0     2,785    45.1     500.2      90.3    1202.0      39.7         0    0  pass
 cm_pair     15,009       2     3,461    42.5     151.8      47.5     646.0      18.9         0    0  pass
 cm_fab      19,776       1     3,070    44.0     784.2      50.4    1025.6      13.5         0    0  pass
@@ -120,7 +122,8 @@ cm_fab      19,776       1     3,070    44.0     784.2      50.4    1025.6      
 
 make pnr ran the nine blocks of the earlier layout two at a time in 30
 minutes on a shared 8-core machine, each layout with two threads. The four
-blocks of the current RTL took 12 minutes in the same way.
+blocks of the current RTL took 12 minutes in the same way, and the last
+layout of cm_dma 2 minutes on an idle machine.
 
 5 Equivalence and gate level
 ============================
@@ -128,7 +131,8 @@ blocks of the current RTL took 12 minutes in the same way.
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
 following table. The four blocks of the current RTL were checked on their
-new layouts, which took 2 minutes, and the other six on their earlier ones.
+new layouts, which took 2 minutes, cm_dma again on its last layout, and the
+other six on their earlier ones.
 
 ==========  ==================  ===========
 Block       Macros              Result
