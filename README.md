@@ -6,7 +6,8 @@ discrimination readout ASIC for organic scintillators. Each channel takes
 features of it, classifies it with a boosted-tree model of up to 64 complete
 trees of depth 6, and drives one decision strobe per pulse exactly L cycles
 after the pulse's trigger sample. Decision records are written to an event
-ring in system memory over AXI4 and binned into an on-chip score-versus-energy
+ring in system memory over AXI4, the raw waveforms of selected classes to a
+waveform ring, and records are binned into an on-chip score-versus-energy
 histogram. One 533.33 MHz clock serves the datapath, the APB4 slave and the
 AXI4 master. The target process is ASAP7.
 
@@ -19,23 +20,26 @@ AXI4 master. The target process is ASAP7.
         |     overrun and underrun                 |      release counter,
         |     (channel 2p even cycles, 2p+1 odd)   |      8 CFD search lanes
         v                                          |
- +------------------ 8 x pair datapath ------------|------+
- |  cm_front  trigger, baseline, dead time, peak,  |      |
- |            pile-up, stamps                      |      |
- |  cm_wbuf   2 x 256x64 sample RAM, readback     <-      |
+ +------------- 8 x cm_pair (pair datapath) -------|------+
+ |  cm_front  trigger, baseline, dead period,      |      |
+ |            re-arm timeout, pile-up, losses      |      |
+ |  cm_wbuf   2 x 256x64 sample RAM, readback,    <-      |
+ |            capture reads                               |
  |  cm_feat   eight features per pulse  <--> CFD lane     |
  +--------------------------------------------------------+
-        |  feature records
-        v
+        |  feature records                  ^ capture reads
+        v                                   |
      cm_arb   16 holding slots, round robin, T trees per pulse
-        |  one tree per cycle
-        v
+        |  one tree per cycle               |
+        v                                   |
      cm_tree  6 levels x 4 stages, level-banked node RAMs,
         |     37-bit ratio compare, leaf sum, class
-        |  decision record
+        |  decision record                  |
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
-        |                at trigger + L
-        +--> cm_fab  --> event queue --> cm_dma --> AXI4 event ring
+        |                at trigger + L     |
+        +--> cm_fab  --> event queue -------|--------> cm_dma --> AXI4
+                     --> capture requests --+ reader,      event ring
+                         staging buffer (128x64) ------>  waveform ring
                      --> hist queue  --> cm_hist (64 x 64 bins)
      cm_regs  APB4 registers, model and histogram windows, counters,
               interrupts, L_min and dead-time computation
@@ -47,9 +51,10 @@ AXI4 master. The target process is ASAP7.
   every second cycle, with saturation marking and counted overruns and
   underruns.
 - Baseline tracker frozen from gate start to the end of each pulse's dead
-  time, leading-edge trigger with hysteresis, lagged-derivative pile-up
-  detection, and a fixed per-channel dead time. Every loss is a counted
-  dead-time loss.
+  period, leading-edge trigger with hysteresis, lagged-derivative pile-up
+  detection, and a fixed per-channel dead time. Every rising edge in the dead
+  period other than the pulse's own is a counted dead-time loss. A re-arm
+  timeout lets a channel recover from a step of its DC level.
 - Eight features per pulse: short, long and two tail gate sums, peak,
   10-to-90% rise time, calibrated energy and flags, and a 4-bit
   constant-fraction time found by a four-step binary search.
@@ -60,11 +65,18 @@ AXI4 master. The target process is ASAP7.
 - Event ring over a 64-bit AXI4 write master with bursts split at 16 beats,
   4 KB and the ring end, host read pointer, watermark interrupt, counted
   drops, and stop and restart on error responses.
+- Training capture: records of the selected classes capture 1 to 256 samples
+  from their gate start into a waveform ring (AWID 1) with the event ring's
+  rules. Captures are served in record order by one shared reader and a
+  two-entry staging buffer, and every capture that is not written is
+  counted.
 - 64 x 64 histogram of 24-bit bins with read-modify-write forwarding.
 
-The ports, registers, record format and every timing rule are given in the
-Comrie-PSD Interface Specification, and the design review findings with the
-tests that cover them in the Comrie-PSD Design Review, both in doc/.
+The ports, registers, record and entry formats and every timing rule are
+given in the Comrie-PSD Interface Specification. The units are described in
+the Comrie-PSD Design Description, the layouts in the Comrie-PSD Physical
+Design, and the review findings with the tests that cover them in the
+Comrie-PSD Design Review, all in doc/.
 
 ## Build and test
 
@@ -74,17 +86,27 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator -Wall and slang on the simulation and synthesis
-builds), `test` (every line of dv/tests.list, in Verilator and in the second
-simulator, with assertions on) and `elab` (the synthesis tool's check for
-latches, loops, undriven and multiply driven nets). `.ci/run` installs the
-Debian and Python packages these need when they are missing, checks that the
-simulators and lint tools are present, and runs the same command, which took
-6.5 minutes on an 8-core machine. `make synth` synthesizes the full design and
-prints the cell counts against the area targets, and `make formal` runs the
-four-channel proofs of the engine path. The PDK is read from the ASAP7
-platform of OpenROAD-flow-scripts (`FLOW_HOME`). Which tool runs each step,
-and their versions, are given in the README of tools/.
+which runs six targets in turn.
+
+| Target | Contents |
+|---|---|
+| `lint` | Verilator -Wall and slang on the simulation and synthesis builds |
+| `test` | every line of dv/tests.list, in Verilator and in the second simulator, with assertions on |
+| `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
+| `coverage` | the Verilator tests with line and user coverage, line and branch figures per RTL file and the test plan's cover points |
+| `formal` | the four-channel proofs of the engine path (SymbiYosys), dv/formal |
+| `mutants` | thirty planted faults, each on a copy of the tree, against their tests, dv/mutants |
+
+`.ci/run` installs the Debian and Python packages these need when they are
+missing, fails naming any tool that no package gives, and runs the same
+command with one test per core, which took 43.6 minutes on an 8-core
+machine. `make synth` synthesizes the full design and prints every unit's
+cells, the area targets and the five worst paths. `make pnr`, `make
+pnr-report`, `make equiv` and `make gate` lay out the blocks, check each
+routed netlist against its RTL and run the synthesized netlist, outside CI.
+The PDK is read from the ASAP7 platform of OpenROAD-flow-scripts
+(`FLOW_HOME`). Which tool runs each step, and their versions, are given in
+the README of tools/.
 
 ## Repository
 
@@ -93,13 +115,14 @@ and their versions, are given in the README of tools/.
 | rtl/ | RTL, one module per file, file lists cm_sim.f and cm_syn.f, RAM wrappers for simulation (rtl/sim) and ASAP7 (rtl/asap7) |
 | dv/tb, dv/unit | top-level testbench of cm_top, unit testbenches of the pair datapath, cm_tree and the FIFO |
 | dv/model, dv/gen | C reference model (DPI-C) and C pulse generator |
-| dv/scripts | model training, random trees, exact-fraction ratio check, float agreement |
-| dv/checkers, dv/formal | bound assertion checkers, four-channel proofs |
+| dv/scripts | model training and quantization, random trees, exact-fraction ratio check, float agreement, coverage report |
+| dv/checkers, dv/formal, dv/mutants | bound assertion checkers, four-channel proofs, planted faults |
+| dv/gate | macro simulation models and tests of the synthesized netlist |
 | dv/tests/cases | models written by the scripts of dv/scripts |
-| doc/ | specification, design description and design review |
+| doc/ | specification, design description, physical design and design review |
 | sw/ | register header for software |
-| syn/ | timing constraints |
-| tools/ | tool settings, test runner, synthesis report |
+| syn/ | timing constraints and layout settings |
+| tools/ | tool settings, test runner, synthesis and layout reports |
 
 ## Measured results
 
@@ -108,55 +131,70 @@ for a test, the test of dv/tests.list that printed it.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 6,124 (12,249 per pair), missed | `make synth` |
-| Cells of cm_tree excluding macros | under 20,000 | 16,702 | `make synth` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | not negative | +4 ps (estimate) | `make synth` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,836 (11,672 per pair) | `make synth` |
+| Cells of cm_tree excluding macros | under 20,000 | 16,746 | `make synth` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +188 ps (estimate, with synthesis aimed at 90% of the period) | `make synth` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten blocks pass; worst setup +136.6 ps (cm_dma, WC), worst hold +13.5 ps (cm_fab, BC) | `make pnr`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | ten of ten equivalent | `make equiv` |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
-| Engine wait, sixteen channels held together at L = L_min, T = 32 | at most 16 T = 512 | 480 | `make test`, all_channels_lmin |
-| Engine wait at T = 1, 3, 64 | 16, 48, 1,024 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
+| Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
+| Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
 | L_min at T = 32, LONG = 64, PRE = 8 | | 789, and 788 refused | `make test`, all_channels_lmin |
-| Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.4% (300 us), 48.8% (6.2 ms) | `make test`, sustained_rate, classification |
-| Pulses lost by the engine at that rate | none | none (every trigger gave one record; 1,976 of 4,416 and 41,841 of 92,276 attempts were counted dead-time losses) | `make test`, sustained_rate, classification |
-| Decisions agreeing with the float64 NumPy evaluation | at least 99.8% of 50,000 | 100.000% of 50,435, no miss | `make test`, classification and float_classification |
-| Ratio-node results against exact fractions | every result | 0 mismatches in 85,806 nodes | `make test`, the ratios_* checks |
-| Event ring against the reference model, random AXI backpressure | byte for byte | every entry matched, every gap a counted drop | `make test`, ring scoreboard of every top-level test |
-| Tests | all pass | 82 passed, 0 failed | `make test` |
-
-The four-channel proofs of `make formal` are listed under the known issues,
-because one of their four tasks fails and one is bounded.
+| Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.42% (300 us), 48.79% (6.2 ms) | `make test`, sustained_rate, classification |
+| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,440 and 50,435), and 2,247 and 47,631 dead-time losses were counted | `make test`, sustained_rate, classification |
+| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,602 = 794 triggers + 788 losses + 20 pulses sharing a rising edge with the one before (known issue) | `make test`, loss_accounting |
+| Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 50,435, no miss | `make test`, classification and float_classification |
+| Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
+| Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,490 captures and 2,479 records matched, no drop | `make test`, training_capture_verilator |
+| Captures served in a sixteen-channel coincidence at T = 64, LONG = 255, PRE = 16, N = 256, AXI port ready | at least 11 of 16 (Interface Specification, section 11.3) | 14 in each of 3 rounds, 2 dropped and counted | `make test`, capture_capacity |
+| Capture wait with the AXI port always ready, record to the start of its read | W_cap = 1,412 (Interface Specification, section 11.3) | at most 1,119 from record to the first beat of its entry, which follows the start of the read | `make test`, capture_drain_budget |
+| Histogram read over APB against the model, back-to-back hits on one bin | equal | equal | `make test`, histogram, histogram_edges, hist_clear_race |
+| Tests | all pass | 138 passed, 0 failed | `make test` |
+| RTL line and branch coverage | 90% each | 99.2% of lines and 99.1% of branches, every file at least 94.1% and 93.9% (cm_hist) | `make coverage` |
+| Test plan cover points | every point | 136 of 138 hit, 2 waived because the design prevents them (a late decision and its cause) | `make coverage` |
+| Four-channel proofs | wait bound, nothing lost or duplicated | wait bound and slot ownership proved unbounded, loss, duplication and release queues bounded at depths 39, 43 and 48 (T = 1, 2, 3), every reachable cover reached | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived | 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
+| CI run time on an 8-core machine | about half an hour | 43.6 minutes: test 12, coverage 11, formal 1 and mutants 20 (missed) | `.ci/run` |
 
 ## Known issues
 
 Each line gives the issue and its reason. None of them is a known data
-corruption or hang in what is built.
+corruption or hang.
 
-- The area target of 6,000 cells per channel is missed by 124 cells (6,124,
-  `make synth`). Two reduction passes were made on cm_front, cm_wbuf and
-  cm_feat and reached 6,106, and registering the operands of the feature
-  sums for timing then added 18.
-- Waveform capture is not built. The waveform ring's registers, its ring
-  writer and the AXI arbitration between the two rings exist, and the sample
-  buffer's capture read port works at its own port, but nothing requests a
-  capture, so records routed to the waveform sink are counted in
-  FAB_DROP_WAVE. A capture of the word still being gathered would return that
-  word's old contents, which the capture sink must avoid.
-- Timing is known only from the synthesis estimate before placement (+4 ps).
-  No layout, hold or fast-corner analysis, equivalence check or gate-level
-  simulation has been run, and there is no `make pnr` yet.
-- `make formal` fails. The engine wait bound, slot ownership and turn rules
-  are proved unbounded (task arb), but "nothing lost or duplicated" and the
-  release-queue properties are proved only to depth 38 (task release), and
-  task cover_arb fails with 3 of its 6 covers unreached within depth 30 (a
-  grant after exactly W cycles on channels 0 and 2, which share a record bus,
-  and at T = 3). Task cover_release reaches its 9 covers but takes 400 s.
+- The loss, duplication and release-queue properties of the four-channel
+  proof are bounded, not unbounded. Induction with some 600 strengthening
+  invariants did not finish. The depths exceed the longest hold-to-release
+  lifetime of each configuration and include a wrap of the release counter,
+  as dv/formal/README.rst argues.
 - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3 and more
-  (the formal covers and the tests reach 15 T), so L_min can be up to T - 2
-  cycles larger than needed.
-- Line and branch coverage, the test plan's cover points and mutation runs
-  are not measured yet. `COVERAGE=1` collects Verilator's data, and no report
-  is made from it.
-- The float agreement of 100% says little about quantization, because the
-  trained model's float thresholds lie halfway between integers and only its
-  leaf rounding can differ from the integer model.
+  (proved at four channels), so L_min can be up to T - 2 cycles larger than
+  needed.
+- Two pulses closer than the derivative lag share one rising edge, and a
+  pulse without a rising edge of its own takes the first edge of its dead
+  period as its own. The later pulse is then neither a decision nor a
+  counted loss (20 of 1,602 pulses in loss_accounting).
+- At the longest settings (T = 64, LONG = 255, PRE = 16, N = 256) only 11 of
+  the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
+  are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
+  1,024 samples.
+- The quantization of the trained model moved no decision of the 50,435
+  classification events, so the float agreement shows no margin yet. A more
+  coarsely quantized copy was seen to fail the check.
+- The waveform checks take drop reasons from totals (FAB_DROP_WAVE is not
+  modelled per request), and the ring space rule is checked from one side
+  only (no unread word is overwritten).
+- Timing between blocks is budgeted by the 375 ps port delays of the block
+  layouts and not timed, and cm_top is not laid out whole. Gate-level tests
+  run without timing annotation.
+- The per-channel cell count varies by up to about 140 cells between
+  synthesis runs of nearly the same RTL, which is close to its margin of 164
+  cells to the target.
+- The bin-coordinate clamps of cm_hist and cm_feat's early returns are
+  counted as unhit lines by Verilator's coverage although the tests exercise
+  them.
+- The CI run takes 43.6 minutes against an aim of half an hour. The
+  top-level testbench takes several minutes to compile, once for the tests,
+  once for coverage and once for each of the eleven top-level mutants.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
