@@ -12,6 +12,7 @@ module cm_arb
 
     input feature_record_t [NUM_CHAN/2-1:0] feat_arb_record_i,
     input global_cfg_t                      regs_arb_global_i,
+    input bank_state_t                      regs_arb_bank_i,
 
     output tree_issue_t  arb_tree_issue_o,
     output engine_stat_t arb_regs_stat_o,
@@ -35,7 +36,7 @@ module cm_arb
   logic   [CHAN_W-1:0] decision_channel_q;
   logic                grant;
 
-  assign last_tree   = TREE_W'(regs_arb_global_i.tree_count - TREE_COUNT_W'(1));
+  assign last_tree   = TREE_W'(regs_arb_global_i.tree_count[0] - TREE_COUNT_W'(1));
   assign engine_free = !issue_valid_q || issue_last_q;
   assign grant       = engine_free && decision_valid_q;
 
@@ -176,6 +177,7 @@ module cm_arb
           valid: issue_valid_q,
           first: issue_first_q,
           last: issue_last_q,
+          bank: 1'b0,
           tree: issue_tree_q,
           pulse: issue_pulse_q
       };
@@ -209,6 +211,9 @@ module cm_arb
   logic unused_global;
   assign unused_global = ^{
     regs_arb_global_i.run,
+    regs_arb_global_i.tree_max,
+    regs_arb_global_i.tree_count[1],
+    regs_arb_bank_i,
     regs_arb_global_i.base_score,
     regs_arb_global_i.latency,
     regs_arb_global_i.sync_value

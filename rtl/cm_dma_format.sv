@@ -26,7 +26,8 @@ module cm_dma_format
     logic [STAMP_W-1:0]        stamp;
     logic signed [SCORE_W-1:0] score;
     logic [SEQ_W-1:0]          seq;
-    logic [1:0]                reserved;
+    logic                      reserved;
+    logic                      bank;
     class_e                    class_id;
     logic [CHANNEL_W-1:0]      channel;
   } header_word_t;
@@ -65,6 +66,7 @@ module cm_dma_format
   assign header_word.score          = fab_dma_event_i.score;
   assign header_word.seq            = pulse.seq;
   assign header_word.reserved       = '0;
+  assign header_word.bank           = fab_dma_event_i.bank;
   assign header_word.class_id       = fab_dma_event_i.class_id;
   assign header_word.channel        = pulse.channel;
 

@@ -11,6 +11,7 @@ module cm_fab
     // Decision records from the engine
     input decision_t        tree_fab_decision_i,
     input channel_cfg_vec_t regs_fab_channel_i,
+    input logic             regs_fab_hist_bank_i,
 
     // Write position of the pair buffers
     input logic         [  STAMP_W-1:0] time_fab_cycle_i,
@@ -193,5 +194,8 @@ module cm_fab
   // the engine output and the queue write.
   assign fab_regs_busy_o = tree_fab_decision_i.valid || (event_count != '0) || (hist_count != '0) ||
       wave_busy || stage_busy;
+
+  logic unused_hist_bank;
+  assign unused_hist_bank = regs_fab_hist_bank_i;
 
 endmodule

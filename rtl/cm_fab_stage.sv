@@ -48,7 +48,8 @@ module cm_fab_stage
     logic [8:0]                samples;
     logic signed [SCORE_W-1:0] score;
     logic [SEQ_W-1:0]          seq;
-    logic [1:0]                reserved;
+    logic                      reserved;
+    logic                      bank;
     class_e                    class_id;
     logic [CHANNEL_W-1:0]      channel;
   } header_word0_t;
@@ -212,6 +213,7 @@ module cm_fab_stage
   assign word0.score      = issue_header.score;
   assign word0.seq        = issue_header.seq;
   assign word0.reserved   = '0;
+  assign word0.bank       = issue_header.bank;
   assign word0.class_id   = issue_header.class_id;
   assign word0.channel    = issue_header.channel;
 

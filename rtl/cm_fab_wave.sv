@@ -88,6 +88,7 @@ module cm_fab_wave
 
   assign request_in.header.channel      = record_channel;
   assign request_in.header.class_id     = tree_fab_decision_i.class_id;
+  assign request_in.header.bank         = 1'b0;
   assign request_in.header.seq          = tree_fab_decision_i.pulse.seq;
   assign request_in.header.score        = tree_fab_decision_i.score;
   assign request_in.header.time_stamp   = tree_fab_decision_i.pulse.time_stamp;
@@ -555,7 +556,12 @@ module cm_fab_wave
   // Both slot edges are of the head's channel, so the difference is even, and
   // the pair buffers' ready only confirms the predicted slots
   logic unused_bits;
-  assign unused_bits = ^{tree_fab_decision_i.valid, slot_difference[0], wbuf_fab_data_i[0].ready};
+  assign unused_bits = ^{
+    tree_fab_decision_i.valid,
+    tree_fab_decision_i.bank,
+    slot_difference[0],
+    wbuf_fab_data_i[0].ready
+  };
 
   assign wave_busy_o = arrival_valid_q || (request_count != '0) || read_busy_q || stage_write_q ||
       (late_pending_q != '0) || drop_q;

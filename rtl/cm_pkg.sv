@@ -51,6 +51,9 @@ package cm_pkg;
   localparam int unsigned BASE_SCORE_W = 16;
   localparam int unsigned SCORE_W = 24;
 
+  // Model banks
+  localparam int unsigned NUM_BANKS = 2;
+
   localparam int unsigned REL_QUEUE_DEPTH = 8;
 
   localparam int unsigned HIST_BINS_W = 6;
@@ -111,6 +114,9 @@ package cm_pkg;
 
   // Timestamp history depth: entry i holds TS(k - i) in the cycle ending at edge k
   localparam int unsigned TS_HIST_DEPTH = 4;
+
+  // Swap edge e_s to the new active bank, ARM clear and the drain start
+  localparam int unsigned SWAP_DELAY = 3;
 
   // Default latency
   localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(1024);
@@ -178,7 +184,7 @@ package cm_pkg;
     logic [15:0]               energy_gain;
     logic [4:0]                energy_shift;
     logic signed [15:0]        energy_offset;
-    logic signed [SCORE_W-1:0] score_threshold;
+    logic [NUM_BANKS-1:0][SCORE_W-1:0] score_threshold;
     logic [SINK_TABLE_W-1:0]   sink_table;
     logic [CAPTURE_LEN_W-1:0]  capture_len;
   } channel_cfg_t;
@@ -187,13 +193,24 @@ package cm_pkg;
 
   typedef logic [TS_HIST_DEPTH-1:0][TS_W-1:0] ts_hist_t;
 
+  // Per-bank fields, indexed by bank. Base scores are signed where used.
   typedef struct packed {
-    logic                           run;
-    logic [TREE_COUNT_W-1:0]        tree_count;
-    logic signed [BASE_SCORE_W-1:0] base_score;
-    logic [LATENCY_W-1:0]           latency;
-    logic [TS_W-1:0]                sync_value;
+    logic                                        run;
+    logic [TREE_COUNT_W-1:0]                     tree_max;
+    logic [NUM_BANKS-1:0][TREE_COUNT_W-1:0]      tree_count;
+    logic [NUM_BANKS-1:0][BASE_SCORE_W-1:0]      base_score;
+    logic [LATENCY_W-1:0]                        latency;
+    logic [TS_W-1:0]                             sync_value;
   } global_cfg_t;
+
+  // Bank of new triggers, and the drain after a swap. While draining, a
+  // pulse whose stamp is at or after swap_stamp (modulo 8,192, within half
+  // a turn) uses the active bank, and an earlier one the other bank.
+  typedef struct packed {
+    logic               active;
+    logic               draining;
+    logic [STAMP_W-1:0] swap_stamp;
+  } bank_state_t;
 
   typedef struct packed {
     logic                  enable;
@@ -303,6 +320,7 @@ package cm_pkg;
     logic              valid;
     logic              first;
     logic              last;
+    logic              bank;
     logic [TREE_W-1:0] tree;
     pulse_t            pulse;
   } tree_issue_t;
@@ -336,6 +354,7 @@ package cm_pkg;
   typedef struct packed {
     logic                      valid;
     class_e                    class_id;
+    logic                      bank;
     logic signed [SCORE_W-1:0] score;
     pulse_t                    pulse;
   } decision_t;
@@ -346,6 +365,7 @@ package cm_pkg;
   typedef struct packed {
     logic                  valid;
     logic                  write;
+    logic                  bank;
     logic [TREE_W-1:0]     tree;
     logic [6:0]            word;
     logic [APB_DATA_W-1:0] data;
@@ -408,6 +428,7 @@ package cm_pkg;
   typedef struct packed {
     logic [CHANNEL_W-1:0]      channel;
     class_e                    class_id;
+    logic                      bank;
     logic [SEQ_W-1:0]          seq;
     logic signed [SCORE_W-1:0] score;
     logic [TIME_W-1:0]         time_stamp;

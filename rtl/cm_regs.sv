@@ -29,6 +29,8 @@ module cm_regs
     output logic             [             1:0]                  regs_dma_restart_o,
     output hist_cfg_t                                            regs_hist_cfg_o,
     output logic                                                 regs_hist_clear_o,
+    output logic                                                 regs_fab_hist_bank_o,
+    output bank_state_t                                          regs_arb_bank_o,
 
     // Windows
     output hist_read_t                     regs_hist_read_o,
@@ -41,6 +43,7 @@ module cm_regs
 
     // Status and event pulses
     input logic          [     TS_W-1:0] time_regs_ts_i,
+    input logic          [  STAMP_W-1:0] time_regs_cycle_i,
     input channel_mask_t                 adc_regs_overrun_i,
     input channel_mask_t                 adc_regs_underrun_i,
     input channel_mask_t                 front_regs_trigger_i,
@@ -295,13 +298,19 @@ module cm_regs
 
   assign regs_all_global_o = '{
           run: run_q,
-          tree_count: tree_count_q,
-          base_score: base_score_q,
+          tree_max: tree_count_q,
+          tree_count: {TREE_COUNT_W'(1), tree_count_q},
+          base_score: {BASE_SCORE_W'(0), base_score_q},
           latency: latency_q,
           sync_value: sync_value_q
       };
 
   assign regs_hist_cfg_o = hist_cfg_q;
+  assign regs_fab_hist_bank_o = 1'b0;
+  assign regs_arb_bank_o = '{active: 1'b0, draining: 1'b0, swap_stamp: '0};
+
+  logic unused_cycle;
+  assign unused_cycle = ^time_regs_cycle_i;
   assign regs_hist_clear_o = hist_clear_q;
 
   // ==========================================================================

@@ -187,6 +187,7 @@ module cm_regs_apb
       model_q <= '{
           valid: 1'b1,
           write: write_q,
+          bank: 1'b0,
           tree: addr_q[9+:TREE_W],
           word: addr_q[2+:7],
           data: wdata_q

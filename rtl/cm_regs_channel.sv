@@ -75,7 +75,7 @@ module cm_regs_channel
       energy_gain: 16'd256,
       energy_shift: 5'd8,
       energy_offset: 16'sd0,
-      score_threshold: SCORE_W'(0),
+      score_threshold: '0,
       sink_table: SINK_TABLE_W'(12'h249),
       capture_len: CAPTURE_LEN_W'(63)
   };
@@ -126,7 +126,7 @@ module cm_regs_channel
           cfg_q.energy_shift <= wdata_i[20:16];
         end
         CH_ENERGY_OFFSET:   cfg_q.energy_offset <= wdata_i[15:0];
-        CH_SCORE_THRESHOLD: cfg_q.score_threshold <= wdata_i[23:0];
+        CH_SCORE_THRESHOLD: cfg_q.score_threshold[0] <= wdata_i[23:0];
         CH_SINKS: begin
           cfg_q.sink_table  <= wdata_i[11:0];
           cfg_q.capture_len <= wdata_i[23:16];
@@ -240,7 +240,7 @@ module cm_regs_channel
         rdata_o[20:16] = cfg_q.energy_shift;
       end
       CH_ENERGY_OFFSET:   rdata_o[15:0] = cfg_q.energy_offset;
-      CH_SCORE_THRESHOLD: rdata_o[23:0] = cfg_q.score_threshold;
+      CH_SCORE_THRESHOLD: rdata_o[23:0] = cfg_q.score_threshold[0];
       CH_SINKS: begin
         rdata_o[11:0]  = cfg_q.sink_table;
         rdata_o[23:16] = cfg_q.capture_len;

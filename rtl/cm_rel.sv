@@ -130,12 +130,14 @@ module cm_rel
   // ==========================================================================
   logic unused_inputs;
   assign unused_inputs = ^{
+    tree_rel_decision_i.bank,
     tree_rel_decision_i.score,
     tree_rel_decision_i.pulse.features,
     tree_rel_decision_i.pulse.time_stamp,
     tree_rel_decision_i.pulse.baseline,
     tree_rel_decision_i.pulse.seq,
     regs_rel_global_i.run,
+    regs_rel_global_i.tree_max,
     regs_rel_global_i.tree_count,
     regs_rel_global_i.base_score,
     regs_rel_global_i.sync_value,

@@ -147,6 +147,7 @@ module cm_time
   logic unused_global;
   assign unused_global = ^{
     regs_time_global_i.run,
+    regs_time_global_i.tree_max,
     regs_time_global_i.tree_count,
     regs_time_global_i.base_score,
     regs_time_global_i.latency

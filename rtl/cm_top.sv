@@ -77,6 +77,8 @@ module cm_top
   logic             [             1:0]                  regs_dma_restart;
   hist_cfg_t                                            regs_hist_cfg;
   logic                                                 regs_hist_clear;
+  logic                                                 regs_fab_hist_bank;
+  bank_state_t                                          regs_arb_bank;
   hist_read_t                                           regs_hist_read;
   hist_rdata_t                                          hist_regs_rdata;
   logic                                                 hist_regs_clearing;
@@ -189,6 +191,7 @@ module cm_top
       .rst_ni           (rst_n),
       .feat_arb_record_i(feat_arb_record),
       .regs_arb_global_i(regs_all_global),
+      .regs_arb_bank_i  (regs_arb_bank),
       .arb_tree_issue_o (arb_tree_issue),
       .arb_regs_stat_o  (arb_regs_stat),
       .arb_regs_busy_o  (arb_regs_busy)
@@ -243,6 +246,7 @@ module cm_top
       .rst_ni               (rst_n),
       .tree_fab_decision_i  (tree_all_decision),
       .regs_fab_channel_i   (regs_all_channel),
+      .regs_fab_hist_bank_i (regs_fab_hist_bank),
       .time_fab_cycle_i     (time_all_cycle),
       .adc_fab_sample_i     (adc_pair_sample),
       .fab_dma_event_o      (fab_dma_event),
@@ -338,6 +342,8 @@ module cm_top
       .regs_dma_restart_o     (regs_dma_restart),
       .regs_hist_cfg_o        (regs_hist_cfg),
       .regs_hist_clear_o      (regs_hist_clear),
+      .regs_fab_hist_bank_o   (regs_fab_hist_bank),
+      .regs_arb_bank_o        (regs_arb_bank),
       .regs_hist_read_o       (regs_hist_read),
       .hist_regs_rdata_i      (hist_regs_rdata),
       .hist_regs_clearing_i   (hist_regs_clearing),
@@ -346,6 +352,7 @@ module cm_top
       .tree_regs_model_ready_i(tree_regs_model_ready),
       .tree_regs_model_rdata_i(tree_regs_model_rdata),
       .time_regs_ts_i         (time_all_ts),
+      .time_regs_cycle_i      (time_all_cycle),
       .adc_regs_overrun_i     (adc_regs_overrun),
       .adc_regs_underrun_i    (adc_regs_underrun),
       .front_regs_trigger_i   (front_regs_trigger),

@@ -281,7 +281,7 @@ module cm_tree
   logic signed  [SCORE_W-1:0] sum_score_q;
 
   assign leaf = leaf_context_q.branch ? leaf_pair[LEAF_PAIR_W-1:LEAF_W] : leaf_pair[LEAF_W-1:0];
-  assign score_start = leaf_context_q.first ? SCORE_W'(regs_tree_global_i.base_score) : sum_score_q;
+  assign score_start = leaf_context_q.first ? SCORE_W'($signed(regs_tree_global_i.base_score[0])) : sum_score_q;
   assign score_next = score_start + SCORE_W'(leaf);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,7 +375,7 @@ module cm_tree
   class_e                    class_id;
 
   assign decide = sum_valid_q && sum_context_q.last;
-  assign score_threshold = regs_tree_channel_i[CHAN_W'(record.channel)].score_threshold;
+  assign score_threshold = $signed(regs_tree_channel_i[CHAN_W'(record.channel)].score_threshold[0]);
   assign neutron = sum_score_q >= score_threshold;
   assign flags = sum_context_q.features[FEAT_FLAGS];
 
@@ -407,6 +407,7 @@ module cm_tree
       decision_q <= '{
           valid: 1'b1,
           class_id: class_id,
+          bank: 1'b0,
           score: sum_score_q,
           pulse: '{
               channel: record.channel,
@@ -432,6 +433,12 @@ module cm_tree
   // Fields not used here
   // ==========================================================================
   logic unused_inputs;
-  assign unused_inputs = ^{regs_tree_channel_i, regs_tree_global_i, decision_q.valid};
+  assign unused_inputs = ^{
+    regs_tree_channel_i,
+    regs_tree_global_i,
+    decision_q.valid,
+    arb_tree_issue_i.bank,
+    regs_tree_model_i.bank
+  };
 
 endmodule

@@ -34,6 +34,9 @@ module cm_arb_checker
   assign wait_bound = AGE_W'(15 * trees) + ((trees > 2) ? AGE_W'(trees - 1) : AGE_W'(1));
   assign eligible   = slot_valid_q;
 
+  logic unused_bank;
+  assign unused_bank = arb_tree_issue_o.bank;
+
   // ==========================================================================
   // Reset
   // ==========================================================================
@@ -151,7 +154,7 @@ bind cm_arb cm_arb_checker #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .feat_arb_record_i(feat_arb_record_i),
-    .tree_count       (regs_arb_global_i.tree_count),
+    .tree_count       (regs_arb_global_i.tree_max),
     .arb_tree_issue_o (arb_tree_issue_o),
     .arb_regs_stat_o  (arb_regs_stat_o),
     .slot_load        (slot_load),

@@ -85,7 +85,8 @@ module cm_formal_engine
 
   assign global_cfg = '{
           run: 1'b1,
-          tree_count: tree_count,
+          tree_max: tree_count,
+          tree_count: {tree_count, tree_count},
           base_score: '0,
           latency: latency,
           sync_value: '0
@@ -128,6 +129,7 @@ module cm_formal_engine
       .rst_ni           (rst_ni),
       .feat_arb_record_i(feat_arb_record),
       .regs_arb_global_i(global_cfg),
+      .regs_arb_bank_i  ('{active: 1'b0, draining: 1'b0, swap_stamp: '0}),
       .arb_tree_issue_o (arb_tree_issue),
       .arb_regs_stat_o  (arb_regs_stat),
       .arb_regs_busy_o  (arb_regs_busy)

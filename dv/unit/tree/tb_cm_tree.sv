@@ -264,14 +264,15 @@ module tb_cm_tree;
 
   task automatic configure(input int trees, input int base, input bit random_thresholds);
     tree_count = trees;
-    global_cfg.tree_count = TREE_COUNT_W'(trees);
-    global_cfg.base_score = BASE_SCORE_W'(base);
+    global_cfg.tree_max = TREE_COUNT_W'(trees);
+    global_cfg.tree_count[0] = TREE_COUNT_W'(trees);
+    global_cfg.base_score[0] = BASE_SCORE_W'(base);
     register_write('h18, trees);
     register_write('h1C, base & 'hFFFF);
     for (int c = 0; c < NUM_CHAN; c++) begin
       int threshold;
       threshold = random_thresholds ? int'($urandom_range(400000)) - 200000 : 0;
-      channel_cfg[c].score_threshold = SCORE_W'(threshold);
+      channel_cfg[c].score_threshold[0] = SCORE_W'(threshold);
       register_write('h400 + 'h40 * c + 'h28, threshold & 'hFFFFFF);
     end
   endtask
