@@ -191,7 +191,8 @@ one at every edge. Slots, stamps and the timestamp are defined on k.
 
 rst_ni is asserted asynchronously and released synchronously inside the block.
 A reset clears every control register, pointer, counter, queue and flag to
-the values given in this specification. The contents of the model memory are
+the values given in this specification, disarms a swap and makes bank 0 the
+active bank (section 17). The contents of the model memories of both banks are
 undefined after reset and must be loaded before a run. The histogram is
 cleared by hardware after every reset (section 13).
 
@@ -447,8 +448,9 @@ at time base + 2 q / 16 cycles.
 8.1 Evaluation
 --------------
 
-The model holds T trees (MODEL.T, 1 to 64) of depth 6, a base score and, per
-channel, a score threshold. Each tree has 63 node words in heap order and 32
+A model holds T trees (MODEL.T, 1 to 64) of depth 6, a base score and, per
+channel, a score threshold. The block holds two models, and each pulse is
+evaluated by the model of its bank (section 17), with T = T_b. Each tree has 63 node words in heap order and 32
 leaf-pair words. Evaluation of tree t starts at the root with path p = 0. At
 level d (0 to 5) the node is word 2^d - 1 + p, and its test gives a branch bit
 b. The next path is 2p + b. After level 5 the leaf is the low half of leaf pair
@@ -529,8 +531,9 @@ word holds leaf 0 in bits 15:0 and leaf 1 in bits 31:16, each signed.
 9.1 Holding and arbitration
 ---------------------------
 
-The engine takes one tree per cycle. A pulse occupies it for exactly T
-consecutive cycles. The cycle of a pulse's first tree is its issue edge t_i.
+The engine takes one tree per cycle. A pulse occupies it for exactly T_b
+consecutive cycles, where T_b is the tree count of the pulse's bank
+(section 17.2). The cycle of a pulse's first tree is its issue edge t_i.
 
 The features of a pulse are held at edge
 
@@ -547,8 +550,9 @@ reset). This model decides the order of all records.
 -----------------
 
 The engine wait of a pulse is t_i - t_h. The decision of a pulse is presented
-to the release stage at edge t_d = t_i + T - 1 + 28, and its release edge is
-t_r = stamp + L. The parts of the latency are listed below.
+to the release stage at edge t_d = t_i + T_b - 1 + 28, and its release edge
+is t_r = stamp + L. The parts of the latency are listed below, with
+T = T_max, the tree-count limit of TREE_MAX (section 17.2).
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +583,7 @@ The smallest safe latency is
 
 (the F term is 0 when no channel is enabled). cm_regs shows it in
 LATENCY_MIN, refuses a write of LATENCY below it and refuses a run start while
-LATENCY is below it. At T = 32 with LONG = 64 and PRE = 8 it is 789.
+LATENCY is below it. At T_max = 32 with LONG = 64 and PRE = 8 it is 789.
 
 9.3 Effective dead time
 -----------------------
@@ -587,6 +591,8 @@ LATENCY is below it. At T = 32 with LONG = 64 and PRE = 8 it is 789.
 The effective dead time of a channel, in samples, is
 
     DT = max(DEAD_TIME, LONG, ceil((W + 1) / 2), ceil(L / 16))
+
+with W at T = T_max.
 
 It keeps a channel's next gate clear of the previous one, its holding slot
 free before its next features arrive (two triggers are at least 2 DT >= W + 1
@@ -624,7 +630,8 @@ Each decision record is routed by its channel's CH_SINKS table. Bit
 3 x class + sink is set when records of that class go to that sink. Sink 0 is
 the event ring, sink 1 the waveform ring and sink 2 the histogram. Each sink
 has its own queue, so that one full sink never holds back another, and the
-engine is never stalled.
+engine is never stalled. A record of a bank other than HIST_CTRL.BANK is not
+offered to the histogram sink (section 17.7).
 
 .. list-table::
    :header-rows: 1
@@ -693,6 +700,9 @@ sample word i / 4 (integer division), bits 16 (i mod 4) + 15 to 16 (i mod 4).
    * -
      - 5:4
      - class
+   * -
+     - 6
+     - bank
    * -
      - 23:8
      - sequence number
@@ -829,6 +839,9 @@ An event record is five 64-bit words (40 bytes), written in this order.
      - 5:4
      - class
    * -
+     - 6
+     - bank
+   * -
      - 23:8
      - sequence number
    * -
@@ -955,7 +968,8 @@ that arrives before the write that starts a sweep is cleared by that sweep,
 even when its update is still in progress when the sweep starts, so at the
 end of a sweep no bin holds a hit from before its start.
 STATUS.HIST_CLEARING is set while a sweep runs. Bins are read through the
-histogram window.
+histogram window. Only records of the bank named by HIST_CTRL.BANK are hits
+(section 17.7).
 
 14 Registers
 ============
@@ -973,9 +987,11 @@ transfer returns PSLVERR, and changes nothing, in these cases:
 - a write of a field outside its range,
 - a write marked idle-only while STATUS.IDLE is clear, which also raises the
   CFG_ERROR cause,
-- a write to the model window with PSTRB other than 4'hF, and any access to
-  the model window while STATUS.IDLE is clear,
-- the refusals stated for CTRL, LATENCY and RING_CTRL.
+- a write to the model window with PSTRB other than 4'hF, and an access to
+  the model window while STATUS.IDLE is clear that section 17.6 does not
+  allow,
+- the refusals stated for CTRL, LATENCY and RING_CTRL, and those of the
+  model banks in section 17.6, which also raise the CFG_ERROR cause.
 
 A write that completes at edge x takes effect from edge x + 1, except where a
 section states its own timing (CTRL.RUN in 5.1). Range checks apply to the
@@ -1009,7 +1025,8 @@ The map is divided as follows.
    * - 0x8000 to 0xFFFF
      - model window, tree t at 0x8000 + 0x200 t
 
-In the model window, node word h (0 to 62) of tree t is at
+The model window reaches the bank named by BANK_SEL.SEL. In it, node word h
+(0 to 62) of tree t is at
 0x8000 + 0x200 t + 4 h and leaf pair p (0 to 31) at
 0x8000 + 0x200 t + 0x100 + 4 p. The other words of the window are unmapped.
 Node words read back with bits 31:25 as 0.
@@ -1036,7 +1053,7 @@ The global registers are listed below.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00020000
      - version
    * - 0x008
      - CTRL
@@ -1062,14 +1079,14 @@ The global registers are listed below.
      - 12:0 L_min of the current settings
    * - 0x018
      - MODEL
-     - idle
+     - page
      - 1
-     - 6:0 T, 1 to 64
+     - 6:0 T_b of the selected bank, 1 to 64 and at most TREE_MAX
    * - 0x01C
      - BASE_SCORE
-     - idle
+     - page
      - 0
-     - 15:0 base score, signed
+     - 15:0 base score of the selected bank, signed
    * - 0x020
      - SYNC_LO
      - RW
@@ -1141,7 +1158,8 @@ The global registers are listed below.
      - HIST_CTRL
      - RW
      - 0
-     - 0 CLEAR (write 1 to start, reads 1 while a sweep runs)
+     - 0 CLEAR (write 1 to start, reads 1 while a sweep runs), 4 BANK
+       (bank of the records binned, section 17.7)
    * - 0x058
      - HIST_SCORE
      - RW
@@ -1157,9 +1175,41 @@ The global registers are listed below.
      - counter
      - 0
      - hits dropped during a sweep
+   * - 0x064
+     - TREE_MAX
+     - idle
+     - 1
+     - 6:0 T_max, 1 to 64 and at least the T_b of either bank
+   * - 0x068
+     - BANK_SEL
+     - RW
+     - 0
+     - 0 SEL, the bank reached by the model page
+   * - 0x06C
+     - SWAP_CTRL
+     - RW
+     - 0
+     - 0 ARM (section 17.5)
+   * - 0x070
+     - SWAP_LO
+     - RW
+     - 0
+     - 31:0 swap time S bits 31:0, refused while ARM reads 1
+   * - 0x074
+     - SWAP_HI
+     - RW
+     - 0
+     - 15:0 swap time S bits 47:32, refused while ARM reads 1
+   * - 0x078
+     - BANK_STATUS
+     - RO
+     - 0x00000010
+     - 0 ACTIVE (bank of new triggers), 5:4 state of bank 0, 7:6 state of
+       bank 1 (section 17.3)
 
 LATENCY_MIN after reset is the value for the reset settings with no channel
-enabled, 2 + 16 + 28 + 3 = 49.
+enabled, 2 + 16 + 28 + 3 = 49. The access "page" follows the model page rules
+of section 17.6.
 
 14.4 Ring registers
 -------------------
@@ -1289,9 +1339,9 @@ Each channel has the registers below at 0x0400 + 0x40 c.
      - 15:0 ENERGY_OFFSET, signed
    * - +0x28
      - CH_SCORE_THRESHOLD
-     - idle
+     - page
      - 0
-     - 23:0 score threshold, signed
+     - 23:0 score threshold of the selected bank, signed
    * - +0x2C
      - CH_SINKS
      - RW
@@ -1341,8 +1391,9 @@ at most two cycles.
      - Raised when
    * - 0
      - CFG_ERROR
-     - an idle-only write (the model window included) is refused because the
-       block is not idle. A refused CTRL.RUN = 1 does not raise it.
+     - an idle-only write or a model page write is refused because the block
+       is not idle, or a write is refused by a rule of section 17.6. A
+       refused CTRL.RUN = 1 does not raise it.
    * - 1
      - OVERRUN
      - an overrun is counted on any channel
@@ -1379,6 +1430,9 @@ at most two cycles.
    * - 12
      - LOSS
      - a dead-time loss is counted on any channel
+   * - 13
+     - BANK_DRAINED
+     - the old bank becomes STANDBY after a swap (section 17.4)
 
 15 Idle
 =======
@@ -1388,12 +1442,15 @@ pulse between its trigger and its record in any front end, holding slot or the
 engine, no entry in a release queue, no record or capture request in a sink
 queue, no capture being read or staged, no entry queued or outstanding on an
 enabled ring that is not stopped, no ring DRAINING (so no burst waits for
-its AW, W or B handshake), and no histogram sweep running. Every write that changes timing or
-classification (the model window, MODEL, BASE_SCORE, LATENCY, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
-CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY, CH_ENERGY_OFFSET and
-CH_SCORE_THRESHOLD) is accepted only while IDLE is set. Ring read pointers,
-watermarks and enables, CH_SINKS, the histogram controls, the interrupt
-registers, the sync value and the counters are writable at any time.
+its AW, W or B handshake), and no histogram sweep running. Every write that
+changes timing (LATENCY, TREE_MAX, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
+CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY and CH_ENERGY_OFFSET) is accepted
+only while IDLE is set. The model page of a bank (section 17.1) is written
+while IDLE is set, or while the bank is STANDBY and no swap is armed
+(section 17.6). Ring read pointers, watermarks and enables, CH_SINKS, the
+histogram controls, BANK_SEL, SWAP_CTRL, the interrupt registers, the sync
+value and the counters are writable at any time, and SWAP_LO and SWAP_HI
+whenever no swap is armed.
 
 16 Contention
 =============
@@ -1408,8 +1465,23 @@ listed below.
    * - Meeting
      - Outcome
    * - APB and the engine on a model word
-     - Cannot meet. The model window is accessible only while idle, and the
-       engine reads it only while not idle.
+     - Cannot meet. While not idle the model window reaches only a STANDBY
+       bank, which the engine does not read, and while idle the engine reads
+       nothing.
+   * - A disarm write and the swap edge
+     - The swap has happened when e_s is at or before the edge after the
+       write completes, and is cancelled otherwise (section 17.5).
+   * - A swap-time write and an armed swap
+     - The write is refused while ARM reads 1.
+   * - A model page write or an ARM write and the end of a drain at one edge
+     - The write is checked against the bank state at an edge of the
+       transfer, so it is accepted or refused (order free). A refused write
+       changes nothing.
+   * - A HIST_CTRL.BANK write and a record at one edge
+     - The record is filtered with the old or the new bank (order free).
+   * - A sync load and the swap compare
+     - TS is defined per edge, so the compare sees the loaded value from the
+       edge of the load.
    * - A hit and an APB read on one histogram bin
      - While hits arrive the read returns the bin's value at some edge of the
        transfer (order free). While idle it returns the exact count.
@@ -1448,3 +1520,164 @@ listed below.
      - TS is defined per edge, so TS(n_t) is exact.
    * - A configuration write and a running channel
      - The write is refused (section 15).
+
+17 Model banks
+==============
+
+17.1 Banks and the model page
+-----------------------------
+
+The block holds two models, bank 0 and bank 1. A bank holds the node words
+and leaf pairs of section 8, its tree count T_b, its base score and one score
+threshold per channel. A pulse is classified entirely by one bank. Its T_b
+trees are read from that bank, its score starts at that bank's base score,
+and its class uses that bank's threshold for its channel. The event record
+and the waveform header carry the bank (sections 11.2 and 12.1).
+
+The model page of a bank is its model window, MODEL, BASE_SCORE and the
+CH_SCORE_THRESHOLD registers of every channel. BANK_SEL.SEL names the bank
+that every model page access reaches. After reset bank 0 is active, bank 1 is
+standby and BANK_SEL.SEL is 0, so a setup that never swaps works on bank 0
+alone.
+
+17.2 Tree count limit
+---------------------
+
+TREE_MAX holds T_max, 1 to 64. The engine wait W, P_e, L_min and the
+effective dead time of section 9 are computed with T = T_max. A MODEL write
+above T_max is refused, and so is a TREE_MAX write below the T_b of either
+bank, so every pulse fits the latency and dead-time budgets. A pulse of a
+bank with T_b trees occupies the engine for exactly T_b consecutive cycles,
+back to back with the pulses before and after it whatever their banks, and
+its decision is presented at t_d = t_i + T_b - 1 + 28.
+
+17.3 Bank states
+----------------
+
+At every edge one bank is ACTIVE and the other is DRAINING or STANDBY, as
+shown in BANK_STATUS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - State
+     - Code
+     - Meaning
+   * - STANDBY
+     - 0
+     - no pulse uses the bank
+   * - ACTIVE
+     - 1
+     - pulses triggered from the last swap edge on use the bank
+   * - DRAINING
+     - 2
+     - no new pulse uses the bank, and pulses triggered before the last swap
+       edge may still be using it
+
+17.4 Swap edge
+--------------
+
+The host writes the swap time S to SWAP_LO and SWAP_HI and then writes
+SWAP_CTRL.ARM = 1. When that write completes at edge x, the swap is armed
+from edge x + 1, and the swap edge e_s is the first edge e at or after x + 1
+at which
+
+    (TS(e) - S) mod 2^48 < 2^47
+
+where TS(e) is the timestamp at edge e (section 7). A swap time 1 to 2^47
+cycles ahead of TS is waited for. Any other swap time is taken as passed, and
+the swap edge is then x + 1. A sync load that jumps over S and the wrap of
+the timestamp need no special care, but the host must choose S within 2^47
+cycles ahead of TS (about three days).
+
+A pulse whose trigger sample's port edge n_t is before e_s is classified by
+the old bank, and a pulse with n_t at or after e_s by the new bank. This
+holds on every channel and at either slot phase.
+
+The compare is pipelined, and its results are seen from edge e_s + 3. ARM
+reads 1 from edge x + 1 to edge e_s + 2 and 0 from edge e_s + 3. From edge
+e_s + 3 BANK_STATUS.ACTIVE names the new bank and the old bank is DRAINING
+for exactly L edges, from e_s + 3 to e_s + L + 2. It is STANDBY from edge
+e_s + L + 3, or from edge y + 1 if STATUS.IDLE reads 1 at an edge y during
+the drain, whichever comes first. The BANK_DRAINED cause is raised when the
+old bank becomes STANDBY. L edges are enough because a pulse triggered before
+e_s is released at n_t + L < e_s + L, after the last read of its trees.
+
+The swap edge and the drain work whether RUN is set or not. A reset
+disarms the swap and makes bank 0 active and bank 1 standby.
+
+17.5 Arming and disarming
+-------------------------
+
+A write of SWAP_CTRL.ARM = 1 is refused unless the bank that is not active
+is STANDBY. Its T_b is always in range, because of the rules of section 17.2.
+A write of ARM = 1 while ARM reads 1 changes nothing.
+
+A write of ARM = 0 that completes at edge x cancels the swap if e_s would
+come after edge x + 1. When e_s is at or before edge x + 1, the swap has
+happened and the write changes nothing. BANK_STATUS.ACTIVE tells the two
+outcomes apart. After a cancelling write ARM reads 0 from edge x + 2.
+
+SWAP_LO and SWAP_HI are refused while ARM reads 1, so S is stable while a
+swap is armed.
+
+17.6 Model page access
+----------------------
+
+While STATUS.IDLE is set, the model pages of both banks can be read and
+written, with or without a swap armed. While IDLE is clear, the following
+rules apply to the bank named by BANK_SEL.SEL.
+
+- A write to its model page is accepted only while it is STANDBY and ARM
+  reads 0.
+- A read of its model window is accepted only while it is STANDBY.
+- Reads of MODEL, BASE_SCORE and CH_SCORE_THRESHOLD are always accepted.
+
+The engine reads only the banks that pulses use, and each bank has memories
+of its own, so a model window access to a standby bank never delays the
+engine. Every refusal of this section returns PSLVERR and changes nothing. A
+refused write also raises CFG_ERROR, and a refused window read does not. The
+writes refused for the banks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Write
+     - Refused when
+   * - model window, MODEL, BASE_SCORE, CH_SCORE_THRESHOLD
+     - IDLE is clear, and the selected bank is not STANDBY or ARM reads 1
+   * - MODEL
+     - the new T_b is above TREE_MAX (also while idle)
+   * - TREE_MAX
+     - IDLE is clear, or the new T_max is below the T_b of either bank
+   * - SWAP_CTRL.ARM = 1
+     - the bank that is not active is not STANDBY (also while idle)
+   * - SWAP_LO, SWAP_HI
+     - ARM reads 1
+
+A MODEL write of 0 or above 64 is a range error as in section 14.1, and
+raises no cause.
+
+17.7 Histogram filter
+---------------------
+
+HIST_CTRL.BANK names the bank whose records are binned. A record of the
+other bank is not offered to the histogram sink and is not counted in
+FAB_DROP_HIST. The two banks' scores are on different scales, and their
+records leave the engine interleaved for up to L cycles after a swap, so
+only the filter can keep them apart. The field can be written at any time.
+
+17.8 Swap procedure
+-------------------
+
+A swap under traffic is made in these steps.
+
+1. Write BANK_SEL.SEL with the standby bank. Write its model window, MODEL,
+   BASE_SCORE and CH_SCORE_THRESHOLD registers, and read them back.
+2. Write HIST_CTRL with BANK set to the standby bank and CLEAR set, and wait
+   until STATUS.HIST_CLEARING reads 0.
+3. Write SWAP_LO and SWAP_HI, then SWAP_CTRL.ARM = 1.
+4. Wait for the BANK_DRAINED cause. The old bank is then STANDBY and can be
+   loaded for the next swap.
