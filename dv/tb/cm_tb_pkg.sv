@@ -83,6 +83,12 @@ package cm_tb_pkg;
   localparam int REG_HIST_SCORE     = 'h058;
   localparam int REG_HIST_ENERGY    = 'h05C;
   localparam int REG_HIST_DROPS     = 'h060;
+  localparam int REG_TREE_MAX       = 'h064;
+  localparam int REG_BANK_SEL       = 'h068;
+  localparam int REG_SWAP_CTRL      = 'h06C;
+  localparam int REG_SWAP_LO        = 'h070;
+  localparam int REG_SWAP_HI        = 'h074;
+  localparam int REG_BANK_STATUS    = 'h078;
 
   localparam int RING_EVENT         = 'h100;
   localparam int RING_WAVE          = 'h140;
@@ -134,6 +140,12 @@ package cm_tb_pkg;
   localparam int IRQ_EVENT_DROP       = 6;
   localparam int IRQ_FAB_DROP         = 10;
   localparam int IRQ_LOSS             = 12;
+  localparam int IRQ_BANK_DRAINED     = 13;
+
+  localparam int BANK_STANDBY         = 0;
+  localparam int BANK_ACTIVE          = 1;
+  localparam int BANK_DRAINING        = 2;
+  localparam int HIST_CTRL_BANK       = 4;
 
   localparam int RING_ST_ENABLED      = 0;
   localparam int RING_ST_STOPPED      = 1;

@@ -16,6 +16,7 @@ module cm_tb_test
   int          seed;
   int unsigned prng;
   int          tree_count;
+  int          tree_max;
   int          latency;
   longint      records_total;
   bit          host_polling;
@@ -85,6 +86,7 @@ module cm_tb_test
     wait_idle_body(6000, "reset");
     records_total = 0;
     tree_count    = 1;
+    tree_max      = 1;
     latency       = 1024;
   endtask
 
@@ -131,6 +133,8 @@ module cm_tb_test
       end
       if (hash >= 0) line = line.substr(0, hash - 1);
       if ($sscanf(line, "%h %h", addr, data) == 2) begin
+        // The tree-count limit is raised ahead of a larger tree count
+        if (addr == REG_MODEL && int'(data & 'h7F) > tree_max) set_tree_max(int'(data & 'h7F));
         cm_tb.u_apb.write_known(int'(addr), data, 'hF, 1'b1, error);
         if (error) tb_error($sformatf("%s: write 0x%04h <- 0x%08h refused", name, addr, data));
         if (addr == REG_MODEL && !error) tree_count = int'(data & 'h7F);
@@ -138,6 +142,7 @@ module cm_tb_test
       end
     end
     $fclose(file);
+    if (tree_max != tree_count) set_tree_max(tree_count);
     if (count == 0) tb_error($sformatf("model file %s holds no write", path));
     tb_note($sformatf("model %s: %0d writes, T = %0d", name, count, tree_count));
   endtask
@@ -161,9 +166,18 @@ module cm_tb_test
     tb_error($sformatf("no random-tree model with %0d or more trees in dv/tests/cases", trees));
   endtask
 
+  // A single-model setup keeps TREE_MAX equal to bank 0's tree count, so
+  // L_min and the dead time are those of that tree count
+  task automatic set_tree_max(input int trees);
+    cm_tb.u_apb.write(REG_TREE_MAX, trees);
+    tree_max = trees;
+  endtask
+
   task automatic set_trees(input int trees);
+    if (trees > tree_max) set_tree_max(trees);
     cm_tb.u_apb.write(REG_MODEL, trees);
     tree_count = trees;
+    if (tree_max != trees) set_tree_max(trees);
   endtask
 
   function automatic int engine_wait_bound(int trees);
