@@ -305,7 +305,63 @@ the design or of its checks rather than a fault of the plan.
        larger than necessary.
      - make formal, task arb (ap_wait_tight)
 
-5 Consequence of the requirements
+5 Review of the second model bank
+=================================
+
+The plan of the second model bank was reviewed before its design work, by
+working ordinary swaps under traffic, limits, mode changes and the budgets
+through the plan and the released specification. The stamp-based choice of a
+pulse's bank at L = L_min and at L = 4,095, the drain of L cycles, a second
+swap right after a drain (also after RUN was cleared during the drain), a
+disarm in the cycle of the swap edge, the 48-bit wrap, mixed tree counts
+against the wait bound and the area and stage-b timing budgets held. The
+faults below were shown with a case, and the Comrie-PSD Interface
+Specification carries each fix (section 17).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - Both banks at T = 32 and L = 1,024. Records of the old bank leave the
+       engine until about e_s + 785 and those of the new bank from about
+       e_s + 275, so hits of two score scales mix in the histogram. A clear
+       on the drain interrupt erases every new hit since e_s + 275, and a
+       clear timed from the timestamp loses about 4,096 cycles of new hits
+       that HIST_DROPS cannot tell from old ones.
+     - medium
+     - A histogram bank filter (HIST_CTRL.BANK), writable at any time.
+       Records of the other bank bypass the histogram and are not counted
+       as drops. The host selects the new bank, clears, waits for the
+       sweep and then arms.
+     - bank_swap_histogram, bank_swap_sustained
+   * - 25
+     - A swap time armed 3.05 days ahead of the timestamp
+       (TS = 0x0000_0000_1000, S = 0x8000_0000_2000) swaps at once, and
+       S = 0 meant as "now" after 3.1 days waits three days, with no error
+       either way.
+     - low
+     - The specification requires S within 2^47 cycles ahead of TS, and ARM
+       reads back as set until the swap edge, so the host can see a
+       pending swap.
+     - bank_access_rules (swap times just inside the window on both sides
+       of TS and across the 48-bit wrap, ARM read back before and after)
+   * - 26
+     - While idle, T_max is lowered below a loaded bank's T_b. The run
+       starts, and a pulse of that bank occupies the engine longer than
+       L_min and the dead time allow.
+     - medium
+     - A TREE_MAX write below the T_b of either bank is refused, and so is
+       a MODEL write above TREE_MAX.
+     - bank_access_rules (the refusal with each bank holding the larger
+       T_b)
+
+6 Consequence of the requirements
 =================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
