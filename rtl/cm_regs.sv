@@ -72,8 +72,8 @@ module cm_regs
   // Constants
   // ==========================================================================
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_5344;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
-  localparam int unsigned IRQ_W = 13;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0002_0000;
+  localparam int unsigned IRQ_W = 14;
   localparam int unsigned LMIN_W = LATENCY_W + 1;
   localparam int unsigned NUM_RINGS = 2;
 
@@ -102,7 +102,13 @@ module cm_regs
     G_HIST_CTRL      = 6'd21,
     G_HIST_SCORE     = 6'd22,
     G_HIST_ENERGY    = 6'd23,
-    G_HIST_DROPS     = 6'd24
+    G_HIST_DROPS     = 6'd24,
+    G_TREE_MAX       = 6'd25,
+    G_BANK_SEL       = 6'd26,
+    G_SWAP_CTRL      = 6'd27,
+    G_SWAP_LO        = 6'd28,
+    G_SWAP_HI        = 6'd29,
+    G_BANK_STATUS    = 6'd30
   } global_reg_e;
 
   typedef enum int unsigned {
@@ -118,7 +124,8 @@ module cm_regs
     IRQ_WAVE_DROP       = 9,
     IRQ_FAB_DROP        = 10,
     IRQ_HIST_DROP       = 11,
-    IRQ_LOSS            = 12
+    IRQ_LOSS            = 12,
+    IRQ_BANK_DRAINED    = 13
   } irq_bit_e;
 
   // ==========================================================================
@@ -139,6 +146,7 @@ module cm_regs
   logic                  check_cfg_error;
   logic                  check_model;
   logic                  check_hist;
+  logic                  bank_select;
 
   cm_regs_apb u_apb (
       .clk_i                  (clk_i),
@@ -167,6 +175,7 @@ module cm_regs
       .check_cfg_error_i      (check_cfg_error),
       .check_model_i          (check_model),
       .check_hist_i           (check_hist),
+      .model_bank_i           (bank_select),
       .regs_tree_model_o      (regs_tree_model_o),
       .tree_regs_model_ready_i(tree_regs_model_ready_i),
       .tree_regs_model_rdata_i(tree_regs_model_rdata_i),
@@ -212,7 +221,7 @@ module cm_regs
   assign channel_offset = request_addr[5:2];
   assign model_word = request_addr[8:2];
 
-  assign global_mapped = in_global && (request_addr[7:2] <= 6'(G_HIST_DROPS));
+  assign global_mapped = in_global && (request_addr[7:2] <= 6'(G_BANK_STATUS));
   assign ring_mapped = in_ring && !request_addr[5];
   assign model_mapped   = in_model && ((model_word < 7'd63) ||
                                        ((model_word >= 7'd64) && (model_word < 7'd96)));
@@ -231,20 +240,19 @@ module cm_regs
   // ==========================================================================
   // Global registers
   // ==========================================================================
-  logic                           global_commit;
-  logic                           run_q;
-  logic        [   LATENCY_W-1:0] latency_q;
-  logic        [TREE_COUNT_W-1:0] tree_count_q;
-  logic signed [BASE_SCORE_W-1:0] base_score_q;
-  logic        [        TS_W-1:0] sync_value_q;
-  logic        [       TS_W-33:0] ts_high_q;
-  logic        [       IRQ_W-1:0] irq_status_q;
-  logic        [       IRQ_W-1:0] irq_enable_q;
-  hist_cfg_t                      hist_cfg_q;
-  logic                           hist_clear_q;
-  logic                           idle_q;
-  logic                           calc_busy;
-  logic        [      LMIN_W-1:0] latency_min;
+  logic                      global_commit;
+  logic                      run_q;
+  logic      [LATENCY_W-1:0] latency_q;
+  logic      [     TS_W-1:0] sync_value_q;
+  logic      [    TS_W-33:0] ts_high_q;
+  logic      [    IRQ_W-1:0] irq_status_q;
+  logic      [    IRQ_W-1:0] irq_enable_q;
+  hist_cfg_t                 hist_cfg_q;
+  logic                      hist_bank_q;
+  logic                      hist_clear_q;
+  logic                      idle_q;
+  logic                      calc_busy;
+  logic      [   LMIN_W-1:0] latency_min;
 
   assign global_commit = commit && in_global;
 
@@ -252,17 +260,15 @@ module cm_regs
     if (!rst_ni) begin
       run_q        <= 1'b0;
       latency_q    <= LATENCY_RESET;
-      tree_count_q <= TREE_COUNT_W'(1);
-      base_score_q <= '0;
       sync_value_q <= '0;
       irq_enable_q <= '0;
       hist_cfg_q   <= '0;
+      hist_bank_q  <= 1'b0;
     end else if (global_commit) begin
       unique case (global_reg)
         G_CTRL:       run_q <= merged[0];
         G_LATENCY:    latency_q <= merged[LATENCY_W-1:0];
-        G_MODEL:      tree_count_q <= merged[TREE_COUNT_W-1:0];
-        G_BASE_SCORE: base_score_q <= merged[BASE_SCORE_W-1:0];
+        G_HIST_CTRL:  hist_bank_q <= merged[4];
         G_SYNC_LO:    sync_value_q[31:0] <= merged;
         G_SYNC_HI:    sync_value_q[TS_W-1:32] <= merged[TS_W-33:0];
         G_IRQ_ENABLE: irq_enable_q <= merged[IRQ_W-1:0];
@@ -296,22 +302,62 @@ module cm_regs
     end
   end
 
+  assign regs_hist_cfg_o      = hist_cfg_q;
+  assign regs_fab_hist_bank_o = hist_bank_q;
+  assign regs_hist_clear_o    = hist_clear_q;
+
+  // ==========================================================================
+  // Model banks
+  // ==========================================================================
+  logic                                      bank_hit;
+  logic [  APB_DATA_W-1:0]                   bank_rdata;
+  logic                                      bank_read_only;
+  logic                                      bank_idle_only;
+  logic                                      bank_range_error;
+  logic                                      bank_refuse;
+  logic                                      bank_calc_start;
+  logic [TREE_COUNT_W-1:0]                   tree_max;
+  logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count;
+  logic [   NUM_BANKS-1:0][BASE_SCORE_W-1:0] base_score;
+  logic                                      page_write_ok;
+  logic                                      window_read_ok;
+  logic                                      bank_drained;
+
+  cm_regs_bank u_bank (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .offset_i        (request_addr[7:2]),
+      .commit_i        (global_commit),
+      .wdata_i         (merged),
+      .hit_o           (bank_hit),
+      .rdata_o         (bank_rdata),
+      .read_only_o     (bank_read_only),
+      .idle_only_o     (bank_idle_only),
+      .range_error_o   (bank_range_error),
+      .refuse_o        (bank_refuse),
+      .calc_start_o    (bank_calc_start),
+      .idle_i          (idle_q),
+      .latency_i       (latency_q),
+      .ts_i            (time_regs_ts_i),
+      .cycle_i         (time_regs_cycle_i),
+      .select_o        (bank_select),
+      .tree_max_o      (tree_max),
+      .tree_count_o    (tree_count),
+      .base_score_o    (base_score),
+      .bank_o          (regs_arb_bank_o),
+      .page_write_ok_o (page_write_ok),
+      .window_read_ok_o(window_read_ok),
+      .drained_o       (bank_drained)
+  );
+
   assign regs_all_global_o = '{
           run: run_q,
-          tree_max: tree_count_q,
-          tree_count: {TREE_COUNT_W'(1), tree_count_q},
-          base_score: {BASE_SCORE_W'(0), base_score_q},
+          tree_max: tree_max,
+          tree_count: tree_count,
+          base_score: base_score,
           latency: latency_q,
           sync_value: sync_value_q
       };
-
-  assign regs_hist_cfg_o = hist_cfg_q;
-  assign regs_fab_hist_bank_o = 1'b0;
-  assign regs_arb_bank_o = '{active: 1'b0, draining: 1'b0, swap_stamp: '0};
-
-  logic unused_cycle;
-  assign unused_cycle = ^time_regs_cycle_i;
-  assign regs_hist_clear_o = hist_clear_q;
 
   // ==========================================================================
   // Global counters
@@ -416,6 +462,7 @@ module cm_regs
   logic [NUM_CHANNELS-1:0][ APB_DATA_W-1:0] channel_rdata;
   logic [NUM_CHANNELS-1:0]                  channel_read_only;
   logic [NUM_CHANNELS-1:0]                  channel_idle_only;
+  logic [NUM_CHANNELS-1:0]                  channel_page;
   logic [NUM_CHANNELS-1:0]                  channel_range_error;
   logic [NUM_CHANNELS-1:0]                  channel_calc_start;
   logic [NUM_CHANNELS-1:0]                  gate_ok;
@@ -434,6 +481,7 @@ module cm_regs
         .offset_i       (channel_offset),
         .commit_i       (channel_commit[c]),
         .wdata_i        (merged),
+        .bank_i         (bank_select),
         .dead_time_eff_i(dead_time_eff[c]),
         .trigger_i      (front_regs_trigger_i[c]),
         .loss_i         (front_regs_loss_i[c]),
@@ -444,6 +492,7 @@ module cm_regs
         .rdata_o        (channel_rdata[c]),
         .read_only_o    (channel_read_only[c]),
         .idle_only_o    (channel_idle_only[c]),
+        .page_o         (channel_page[c]),
         .range_error_o  (channel_range_error[c]),
         .calc_start_o   (channel_calc_start[c])
     );
@@ -459,8 +508,8 @@ module cm_regs
   // ==========================================================================
   logic calc_start;
 
-  assign calc_start = (|channel_calc_start) ||
-                      (global_commit && ((global_reg == G_MODEL) || (global_reg == G_LATENCY)));
+  assign calc_start = (|channel_calc_start) || bank_calc_start ||
+                      (global_commit && (global_reg == G_LATENCY));
 
   cm_regs_calc #(
       .NUM_CHAN(NUM_CHANNELS)
@@ -468,7 +517,7 @@ module cm_regs
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (calc_start),
-      .tree_count_i   (tree_count_q),
+      .tree_max_i     (tree_max),
       .latency_i      (latency_q),
       .enable_i       (channel_enable),
       .long_i         (channel_long),
@@ -558,6 +607,7 @@ module cm_regs
     irq_cause[IRQ_FAB_DROP] = fab_regs_drop_event_i || fab_regs_drop_wave_i || fab_regs_drop_hist_i;
     irq_cause[IRQ_HIST_DROP] = hist_regs_drop_i;
     irq_cause[IRQ_LOSS] = |front_regs_loss_i;
+    irq_cause[IRQ_BANK_DRAINED] = bank_drained;
   end
 
   assign irq_clear = (global_commit && (global_reg == G_IRQ_STATUS)) ? set_bits[IRQ_W-1:0] : '0;
@@ -606,8 +656,6 @@ module cm_regs
       G_STATUS:         global_word = status_word;
       G_LATENCY:        global_word[LATENCY_W-1:0] = latency_q;
       G_LATENCY_MIN:    global_word[LMIN_W-1:0] = latency_min;
-      G_MODEL:          global_word[TREE_COUNT_W-1:0] = tree_count_q;
-      G_BASE_SCORE:     global_word[BASE_SCORE_W-1:0] = base_score_q;
       G_SYNC_LO:        global_word = sync_value_q[31:0];
       G_SYNC_HI:        global_word[TS_W-33:0] = sync_value_q[TS_W-1:32];
       G_TS_LO:          global_word = time_regs_ts_i[31:0];
@@ -621,7 +669,10 @@ module cm_regs
       G_FAB_DROP_EVENT: global_word = fab_drop_event;
       G_FAB_DROP_WAVE:  global_word = fab_drop_wave;
       G_FAB_DROP_HIST:  global_word = fab_drop_hist;
-      G_HIST_CTRL:      global_word[0] = hist_clear_q || hist_regs_clearing_i;
+      G_HIST_CTRL: begin
+        global_word[0] = hist_clear_q || hist_regs_clearing_i;
+        global_word[4] = hist_bank_q;
+      end
       G_HIST_SCORE: begin
         global_word[SCORE_W-1:0] = hist_cfg_q.score_offset;
         global_word[28:24]       = hist_cfg_q.score_shift;
@@ -631,7 +682,7 @@ module cm_regs
         global_word[28:24]         = hist_cfg_q.energy_shift;
       end
       G_HIST_DROPS:     global_word = hist_drops;
-      default:          ;
+      default:          global_word = bank_rdata;
     endcase
   end
 
@@ -675,13 +726,11 @@ module cm_regs
         global_idle_only   = 1'b1;
         global_range_error = LMIN_W'(merged[LATENCY_W-1:0]) < latency_min;
       end
-      G_MODEL: begin
-        global_idle_only = 1'b1;
-        global_range_error = (merged[TREE_COUNT_W-1:0] == '0) ||
-                             (merged[TREE_COUNT_W-1:0] > TREE_COUNT_W'(MAX_TREES));
+      default: begin
+        global_read_only   = bank_read_only;
+        global_idle_only   = bank_idle_only;
+        global_range_error = bank_range_error;
       end
-      G_BASE_SCORE:                                               global_idle_only = 1'b1;
-      default:                                                    ;
     endcase
   end
 
@@ -703,16 +752,24 @@ module cm_regs
     end else if (in_hist) begin
       read_only = 1'b1;
     end else if (in_model) begin
-      idle_only   = 1'b1;
       range_error = !request_full;
     end
   end
 
-  // Model reads are refused while running too, because the engine owns the
-  // model memories then
-  assign check_cfg_error = mapped && request_write && !read_only && idle_only && !idle_q;
+  // Model page rules: writes reach only a standby bank with no swap armed,
+  // window reads only a standby bank, both while the block runs
+  logic page_write;
+  logic refuse;
+  logic window_read_refused;
+
+  assign page_write = (in_channel && channel_page[channel_select]) || in_model;
+  assign refuse = (in_global && bank_hit && bank_refuse) || (page_write && !page_write_ok);
+  assign window_read_refused = in_model && !request_write && !window_read_ok;
+
+  assign check_cfg_error = mapped && request_write && !read_only &&
+                           ((idle_only && !idle_q) || refuse);
   assign check_error = !mapped || (request_write && (read_only || range_error)) ||
-                       check_cfg_error || (in_model && !idle_q);
+                       check_cfg_error || window_read_refused;
   assign check_hold = request_write && in_global && calc_busy &&
                       ((global_reg == G_CTRL) || (global_reg == G_LATENCY));
   assign check_model = in_model;

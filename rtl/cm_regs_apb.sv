@@ -39,6 +39,7 @@ module cm_regs_apb
     input logic check_hist_i,
 
     // Windows
+    input  logic                           model_bank_i,
     output model_access_t                  regs_tree_model_o,
     input  logic                           tree_regs_model_ready_i,
     input  logic          [APB_DATA_W-1:0] tree_regs_model_rdata_i,
@@ -187,7 +188,7 @@ module cm_regs_apb
       model_q <= '{
           valid: 1'b1,
           write: write_q,
-          bank: 1'b0,
+          bank: model_bank_i,
           tree: addr_q[9+:TREE_W],
           word: addr_q[2+:7],
           data: wdata_q

@@ -10,7 +10,7 @@ module cm_regs_calc
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     start_i,
-    input  logic [TREE_COUNT_W-1:0]                  tree_count_i,
+    input  logic [TREE_COUNT_W-1:0]                  tree_max_i,
     input  logic [   LATENCY_W-1:0]                  latency_i,
     input  logic [    NUM_CHAN-1:0]                  enable_i,
     input  logic [    NUM_CHAN-1:0][     GATE_W-1:0] long_i,
@@ -29,12 +29,12 @@ module cm_regs_calc
   localparam int unsigned HOLD_W = 11;
   localparam int unsigned LMIN_W = LATENCY_W + 1;
 
-  // L_min = A + F + W + (T - 1 + ENGINE_DEPTH) + R, so everything but F, W
-  // and T folds into one constant
+  // L_min = A + F + W + (T - 1 + ENGINE_DEPTH) + R at T = T_max, so
+  // everything but F, W and T folds into one constant
   localparam int unsigned LMIN_FIXED = AGE_MAX + ENGINE_DEPTH - 1 + RELEASE_SETUP;
   localparam int unsigned HOLD_FIXED = FEATURE_BASE;
 
-  // Reset settings: T = 1, L = 1024, LONG = 64, DEAD_TIME = 0, none enabled
+  // Reset settings: T_max = 1, L = 1024, LONG = 64, DEAD_TIME = 0, none enabled
   localparam int unsigned WAIT_RESET = 15 * 1 + 1;
   localparam int unsigned LMIN_RESET = WAIT_RESET + 1 + LMIN_FIXED;
   localparam int unsigned DT_RESET = 64;
@@ -97,7 +97,7 @@ module cm_regs_calc
   logic [     WAIT_W-1:0] wait_tail;
   logic [DEAD_TIME_W-1:0] half_wait;
 
-  assign wait_tail = (tree_count_i > TREE_COUNT_W'(2)) ? WAIT_W'(tree_count_i - 1'b1) : WAIT_W'(1);
+  assign wait_tail = (tree_max_i > TREE_COUNT_W'(2)) ? WAIT_W'(tree_max_i - 1'b1) : WAIT_W'(1);
   assign half_wait = DEAD_TIME_W'((wait_q + WAIT_W'(2)) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,7 +105,7 @@ module cm_regs_calc
       wait_q      <= WAIT_W'(WAIT_RESET);
       sixteenth_q <= '0;
     end else if (state_q == CALC_GLOBAL) begin
-      wait_q      <= (WAIT_W'(tree_count_i) << 4) - WAIT_W'(tree_count_i) + wait_tail;
+      wait_q      <= (WAIT_W'(tree_max_i) << 4) - WAIT_W'(tree_max_i) + wait_tail;
       sixteenth_q <= DEAD_TIME_W'((LMIN_W'(latency_i) + LMIN_W'(15)) >> 4);
     end
   end
@@ -201,7 +201,7 @@ module cm_regs_calc
     if (!rst_ni) begin
       latency_min_q <= LMIN_W'(LMIN_RESET);
     end else if (state_q == CALC_SUM) begin
-      latency_min_q <= LMIN_W'(hold_max_q) + LMIN_W'(wait_q) + LMIN_W'(tree_count_i) +
+      latency_min_q <= LMIN_W'(hold_max_q) + LMIN_W'(wait_q) + LMIN_W'(tree_max_i) +
                        LMIN_W'(LMIN_FIXED);
     end
   end

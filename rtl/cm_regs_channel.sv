@@ -10,6 +10,7 @@ module cm_regs_channel
     input  logic         [            3:0] offset_i,
     input  logic                           commit_i,
     input  logic         [ APB_DATA_W-1:0] wdata_i,
+    input  logic                           bank_i,
     input  logic         [DEAD_TIME_W-1:0] dead_time_eff_i,
     input  logic                           trigger_i,
     input  logic                           loss_i,
@@ -20,6 +21,7 @@ module cm_regs_channel
     output logic         [ APB_DATA_W-1:0] rdata_o,
     output logic                           read_only_o,
     output logic                           idle_only_o,
+    output logic                           page_o,
     output logic                           range_error_o,
     output logic                           calc_start_o
 );
@@ -126,7 +128,7 @@ module cm_regs_channel
           cfg_q.energy_shift <= wdata_i[20:16];
         end
         CH_ENERGY_OFFSET:   cfg_q.energy_offset <= wdata_i[15:0];
-        CH_SCORE_THRESHOLD: cfg_q.score_threshold[0] <= wdata_i[23:0];
+        CH_SCORE_THRESHOLD: cfg_q.score_threshold[bank_i] <= wdata_i[SCORE_W-1:0];
         CH_SINKS: begin
           cfg_q.sink_table  <= wdata_i[11:0];
           cfg_q.capture_len <= wdata_i[23:16];
@@ -240,7 +242,7 @@ module cm_regs_channel
         rdata_o[20:16] = cfg_q.energy_shift;
       end
       CH_ENERGY_OFFSET:   rdata_o[15:0] = cfg_q.energy_offset;
-      CH_SCORE_THRESHOLD: rdata_o[23:0] = cfg_q.score_threshold[0];
+      CH_SCORE_THRESHOLD: rdata_o[SCORE_W-1:0] = cfg_q.score_threshold[bank_i];
       CH_SINKS: begin
         rdata_o[11:0]  = cfg_q.sink_table;
         rdata_o[23:16] = cfg_q.capture_len;
@@ -259,7 +261,8 @@ module cm_regs_channel
   // Checked on the merged word, so a partial write is judged with the bytes
   // it keeps
   assign read_only_o = (offset == CH_DEAD_TIME_EFF);
-  assign idle_only_o = (offset <= CH_SCORE_THRESHOLD) && !read_only_o;
+  assign page_o      = (offset == CH_SCORE_THRESHOLD);
+  assign idle_only_o = (offset < CH_SCORE_THRESHOLD) && !read_only_o;
 
   always_comb begin
     range_error_o = 1'b0;

@@ -28,3 +28,4 @@ rtl/cm_regs_channel.sv
 rtl/cm_regs_ring.sv
 rtl/cm_regs_calc.sv
 rtl/cm_regs_apb.sv
+rtl/cm_regs_bank.sv
