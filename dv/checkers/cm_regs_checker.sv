@@ -1,5 +1,5 @@
 // ============================================================================
-// cm_regs_checker.sv : APB4 protocol and window request assertions
+// cm_regs_checker.sv : APB4, window, latency and model bank assertions
 // ============================================================================
 
 module cm_regs_checker
@@ -21,11 +21,34 @@ module cm_regs_checker
     input logic                  idle_q,
     input logic                  calc_start,
     input logic                  calc_busy,
-    input logic                  irq_o
+    input logic                  irq_o,
+
+    // Model banks
+    input logic                                      model_bank,
+    input logic                                      bank_select,
+    input logic [   NUM_BANKS-1:0][             1:0] bank_code,
+    input logic                                      active,
+    input logic                                      draining,
+    input logic [     STAMP_W-1:0]                   swap_stamp,
+    input logic                                      arm,
+    input logic                                      arm_read,
+    input logic                                      fire,
+    input logic                                      drained,
+    input logic                                      drained_cause,
+    input logic [        TS_W-1:0]                   swap_time,
+    input logic [        TS_W-1:0]                   ts,
+    input logic [     STAMP_W-1:0]                   cycle,
+    input logic [   LATENCY_W-1:0]                   latency,
+    input logic [TREE_COUNT_W-1:0]                   tree_max,
+    input logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count,
+    input logic [   NUM_BANKS-1:0][BASE_SCORE_W-1:0] base_score
 );
 
   localparam int unsigned TRANSFER_BOUND = 64;
   localparam int unsigned CALC_BOUND = 40;
+  localparam logic [1:0] STANDBY = 2'd0;
+  localparam logic [1:0] ACTIVE = 2'd1;
+  localparam logic [1:0] DRAINING = 2'd2;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -40,6 +63,9 @@ module cm_regs_checker
   /* verilator lint_off SYNCASYNCNET */
   assert_no_ready_in_reset :
   assert property (disable iff (1'b0) !rst_ni ##1 !rst_ni |-> !pready_o && !irq_o);
+
+  assert_bank_reset :
+  assert property (disable iff (1'b0) !rst_ni ##1 !rst_ni |-> !active && !draining && !arm);
   /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================
@@ -95,8 +121,11 @@ module cm_regs_checker
   assert_model_one_cycle :
   assert property (model_valid |=> !model_valid);
 
-  assert_model_only_idle :
-  assert property (model_valid |-> idle_q);
+  assert_model_selected_bank :
+  assert property (model_valid |-> model_bank == bank_select);
+
+  assert_model_standby_bank :
+  assert property (model_valid && !idle_q |-> bank_code[model_bank] == STANDBY);
 
   assert_model_in_transfer :
   assert property (model_valid |-> psel_i && penable_i);
@@ -128,6 +157,128 @@ module cm_regs_checker
   assert_calc_bound :
   assert property (calc_length <= CALC_BOUND);
 
+  // ==========================================================================
+  // Bank states
+  // ==========================================================================
+  assert_one_bank_active :
+  assert property ((bank_code[0] == ACTIVE) != (bank_code[1] == ACTIVE));
+
+  assert_bank_codes :
+  assert property (bank_code[0] != 2'd3 && bank_code[1] != 2'd3);
+
+  assert_draining_only_inactive :
+  assert property (bank_code[active] == ACTIVE &&
+                   bank_code[!active] == (draining ? DRAINING : STANDBY));
+
+  assert_tree_counts_in_limit :
+  assert property (tree_max != '0 && tree_max <= TREE_COUNT_W'(MAX_TREES) &&
+                   tree_count[0] != '0 && tree_count[0] <= tree_max &&
+                   tree_count[1] != '0 && tree_count[1] <= tree_max);
+
+  // ==========================================================================
+  // Swap edge
+  // ==========================================================================
+  // The swap edge is recomputed here with a full 48-bit subtraction. A match
+  // within two edges of an earlier one is flushed by that one's swap.
+  logic [TS_W-1:0] ts_difference;
+  logic            armed_match;
+  logic            armed_match_q;
+  logic            armed_match_qq;
+  logic            leading_match;
+
+  assign ts_difference = ts - swap_time;
+  assign armed_match   = arm && !ts_difference[TS_W-1];
+  assign leading_match = armed_match && !armed_match_q && !armed_match_qq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_match_q  <= 1'b0;
+      armed_match_qq <= 1'b0;
+    end else begin
+      armed_match_q  <= armed_match;
+      armed_match_qq <= armed_match_q;
+    end
+  end
+
+  assert_swap_at_first_match :
+  assert property (leading_match |-> ##3 $changed(active));
+
+  assert_swap_only_after_match :
+  assert property ($changed(active) |-> $past(leading_match, 3));
+
+  assert_swap_starts_drain :
+  assert property ($changed(active) |-> $rose(draining) && !arm_read && $past(arm_read));
+
+  assert_swap_stamp :
+  assert property ($rose(draining) |-> swap_stamp == cycle - STAMP_W'(SWAP_DELAY));
+
+  assert_no_swap_while_draining :
+  assert property (fire |-> !draining);
+
+  assert_swap_time_stable :
+  assert property (arm_read |-> $stable(swap_time));
+
+  assert_arm_only_standby :
+  assert property ($rose(arm) |-> bank_code[!active] == STANDBY);
+
+  // ==========================================================================
+  // Drain
+  // ==========================================================================
+  // Counted from the first draining edge against the latency taken at the swap
+  logic        [LATENCY_W-1:0] drain_latency;
+  int unsigned                 drain_length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_latency <= '0;
+    end else if (fire) begin
+      drain_latency <= latency;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_length <= 0;
+    end else if (draining) begin
+      drain_length <= drain_length + 1;
+    end else begin
+      drain_length <= 0;
+    end
+  end
+
+  assert_drain_bound :
+  assert property (draining |-> drain_length < int'(drain_latency));
+
+  logic drain_full;
+
+  assign drain_full = (drain_length + 1 == int'(drain_latency));
+
+  assert_drain_full_or_idle :
+  assert property ($fell(draining) |-> $past(drain_full || idle_q));
+
+  assert_drain_ends_on_idle :
+  assert property (draining && idle_q |=> !draining);
+
+  assert_drained_at_drain_end :
+  assert property ($fell(draining) |-> $past(drained));
+
+  assert_drained_ends_drain :
+  assert property (drained |-> draining ##1 !draining && drained_cause);
+
+  // ==========================================================================
+  // Model page
+  // ==========================================================================
+  // A page register that changes while running belonged to a standby bank
+  // with no swap armed at the writing edge
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_page
+    logic page_writable;
+
+    assign page_writable = idle_q || (bank_code[b] == STANDBY && !arm_read);
+
+    assert_page_write_standby :
+    assert property ($changed(tree_count[b]) || $changed(base_score[b]) |-> $past(page_writable));
+  end
+
 endmodule
 
 bind cm_regs cm_regs_checker u_cm_regs_checker (
@@ -147,5 +298,23 @@ bind cm_regs cm_regs_checker u_cm_regs_checker (
     .idle_q         (idle_q),
     .calc_start     (calc_start),
     .calc_busy      (calc_busy),
-    .irq_o          (irq_o)
+    .irq_o          (irq_o),
+    .model_bank     (regs_tree_model_o.bank),
+    .bank_select    (u_bank.select_q),
+    .bank_code      ({u_bank.code[1], u_bank.code[0]}),
+    .active         (u_bank.active_q),
+    .draining       (u_bank.draining_q),
+    .swap_stamp     (u_bank.swap_stamp_q),
+    .arm            (u_bank.arm_q),
+    .arm_read       (u_bank.arm_read),
+    .fire           (u_bank.fire),
+    .drained        (u_bank.drained_o),
+    .drained_cause  (irq_status_q[13]),
+    .swap_time      (u_bank.swap_time_q),
+    .ts             (time_regs_ts_i),
+    .cycle          (time_regs_cycle_i),
+    .latency        (latency_q),
+    .tree_max       (u_bank.tree_max_q),
+    .tree_count     (u_bank.tree_count_q),
+    .base_score     (u_bank.base_score_q)
 );
