@@ -25,47 +25,49 @@ module cm_tree
   localparam int unsigned PATH_W = TREE_DEPTH - 1;
   localparam int unsigned LEAF_ADDR_W = TREE_W + PATH_W;
   localparam int unsigned LEAF_DEPTH = MAX_TREES << PATH_W;
-  localparam int unsigned BANK_W = 3;
+  localparam int unsigned MEMORY_W = 3;
   localparam int unsigned NODE_WORDS = (1 << TREE_DEPTH) - 1;
 
-  // Model window banks: one per level, then the leaf pairs
-  localparam logic [BANK_W-1:0] BANK_LEAF = BANK_W'(TREE_DEPTH);
-  localparam logic [BANK_W-1:0] BANK_NONE = BANK_W'(TREE_DEPTH + 1);
+  // Window targets: one memory per level, then the leaf pairs
+  localparam logic [MEMORY_W-1:0] MEMORY_LEAF = MEMORY_W'(TREE_DEPTH);
+  localparam logic [MEMORY_W-1:0] MEMORY_NONE = MEMORY_W'(TREE_DEPTH + 1);
 
   // ==========================================================================
   // Model window
   // ==========================================================================
-  logic [       6:0] word_plus_one;
-  logic [BANK_W-1:0] request_bank;
-  logic [PATH_W-1:0] request_path;
+  logic [         6:0] word_plus_one;
+  logic [MEMORY_W-1:0] request_memory;
+  logic [  PATH_W-1:0] request_path;
 
   assign word_plus_one = regs_tree_model_i.word + 7'd1;
 
   // Node word h sits at level floor(log2(h + 1)), path h + 1 - 2^level
   always_comb begin
-    request_bank = BANK_NONE;
-    request_path = '0;
+    request_memory = MEMORY_NONE;
+    request_path   = '0;
     if (regs_tree_model_i.word < 7'(NODE_WORDS)) begin
       for (int level = 0; level < TREE_DEPTH; level++) begin
         if (word_plus_one[level]) begin
-          request_bank = BANK_W'(level);
-          request_path = PATH_W'(word_plus_one & ((7'd1 << level) - 7'd1));
+          request_memory = MEMORY_W'(level);
+          request_path   = PATH_W'(word_plus_one & ((7'd1 << level) - 7'd1));
         end
       end
     end else if (regs_tree_model_i.word[6:PATH_W] == 2'b10) begin
-      request_bank = BANK_LEAF;
-      request_path = regs_tree_model_i.word[PATH_W-1:0];
+      request_memory = MEMORY_LEAF;
+      request_path   = regs_tree_model_i.word[PATH_W-1:0];
     end
   end
 
   logic                  model_valid_q;
   logic                  model_write_q;
-  logic [    BANK_W-1:0] model_bank_q;
+  logic [  MEMORY_W-1:0] model_memory_q;
+  logic                  model_bank_q;
   logic [    TREE_W-1:0] model_tree_q;
   logic [    PATH_W-1:0] model_path_q;
   logic [APB_DATA_W-1:0] model_wdata_q;
   logic                  model_read_valid_q;
-  logic [    BANK_W-1:0] model_read_bank_q;
+  logic [  MEMORY_W-1:0] model_read_memory_q;
+  logic                  model_read_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,17 +81,19 @@ module cm_tree
 
   always_ff @(posedge clk_i) begin
     if (regs_tree_model_i.valid) begin
-      model_write_q <= regs_tree_model_i.write;
-      model_bank_q  <= request_bank;
-      model_tree_q  <= regs_tree_model_i.tree;
-      model_path_q  <= request_path;
-      model_wdata_q <= regs_tree_model_i.data;
+      model_write_q  <= regs_tree_model_i.write;
+      model_memory_q <= request_memory;
+      model_bank_q   <= regs_tree_model_i.bank;
+      model_tree_q   <= regs_tree_model_i.tree;
+      model_path_q   <= request_path;
+      model_wdata_q  <= regs_tree_model_i.data;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (model_valid_q) begin
-      model_read_bank_q <= model_bank_q;
+      model_read_memory_q <= model_memory_q;
+      model_read_bank_q   <= model_bank_q;
     end
   end
 
@@ -101,6 +105,7 @@ module cm_tree
   typedef struct packed {
     logic              first;
     logic              last;
+    logic              bank;
     logic [TREE_W-1:0] tree;
     feature_vec_t      features;
   } issue_context_t;
@@ -120,6 +125,7 @@ module cm_tree
     issue_context_q <= '{
         first: arb_tree_issue_i.first,
         last: arb_tree_issue_i.last,
+        bank: arb_tree_issue_i.bank,
         tree: arb_tree_issue_i.tree,
         features: arb_tree_issue_i.pulse.features
     };
@@ -128,21 +134,34 @@ module cm_tree
   // ==========================================================================
   // Levels
   // ==========================================================================
-  logic         [  TREE_DEPTH:0]                 level_valid;
-  logic         [  TREE_DEPTH:0]                 level_first;
-  logic         [  TREE_DEPTH:0]                 level_last;
-  logic         [  TREE_DEPTH:0][    TREE_W-1:0] level_tree;
-  logic         [  TREE_DEPTH:0][TREE_DEPTH-1:0] level_path;
-  feature_vec_t [  TREE_DEPTH:0]                 level_features;
-  logic         [TREE_DEPTH-1:0]                 level_busy;
-  logic         [TREE_DEPTH-1:0][    NODE_W-1:0] level_rdata;
+  logic         [  TREE_DEPTH:0]                             level_valid;
+  logic         [  TREE_DEPTH:0]                             level_first;
+  logic         [  TREE_DEPTH:0]                             level_last;
+  logic         [  TREE_DEPTH:0]                             level_bank;
+  logic         [  TREE_DEPTH:0][    TREE_W-1:0]             level_tree;
+  logic         [  TREE_DEPTH:0][TREE_DEPTH-1:0]             level_path;
+  feature_vec_t [  TREE_DEPTH:0]                             level_features;
+  logic         [TREE_DEPTH-1:0]                             level_busy;
+  logic         [TREE_DEPTH-1:0][ NUM_BANKS-1:0][NODE_W-1:0] level_rdata;
+  logic         [  TREE_DEPTH:0][ NUM_BANKS-1:0]             memory_model_enable;
 
   assign level_valid[0]    = issue_valid_q;
   assign level_first[0]    = issue_context_q.first;
   assign level_last[0]     = issue_context_q.last;
+  assign level_bank[0]     = issue_context_q.bank;
   assign level_tree[0]     = issue_context_q.tree;
   assign level_path[0]     = '0;
   assign level_features[0] = issue_context_q.features;
+
+  // Window enables per memory and bank, where memory TREE_DEPTH is the leaf
+  // pairs
+  for (genvar memory = 0; memory <= TREE_DEPTH; memory++) begin : g_model_enable
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      assign memory_model_enable[memory][bank] = model_valid_q &&
+                                                 model_memory_q == MEMORY_W'(memory) &&
+                                                 model_bank_q == 1'(bank);
+    end
+  end
 
   for (genvar level = 0; level < TREE_DEPTH; level++) begin : g_level
     logic [TREE_W+level-1:0] model_addr;
@@ -161,17 +180,19 @@ module cm_tree
         .stage_a_valid_i   (level_valid[level]),
         .stage_a_first_i   (level_first[level]),
         .stage_a_last_i    (level_last[level]),
+        .stage_a_bank_i    (level_bank[level]),
         .stage_a_tree_i    (level_tree[level]),
         .stage_a_path_i    (level_path[level]),
         .stage_a_features_i(level_features[level]),
         .stage_d_valid_o   (level_valid[level+1]),
         .stage_d_first_o   (level_first[level+1]),
         .stage_d_last_o    (level_last[level+1]),
+        .stage_d_bank_o    (level_bank[level+1]),
         .stage_d_tree_o    (level_tree[level+1]),
         .stage_d_path_o    (level_path[level+1]),
         .stage_d_features_o(level_features[level+1]),
         .level_busy_o      (level_busy[level]),
-        .model_enable_i    (model_valid_q && model_bank_q == BANK_W'(level)),
+        .model_enable_i    (memory_model_enable[level]),
         .model_write_i     (model_write_q),
         .model_addr_i      (model_addr),
         .model_wdata_i     (model_wdata_q[NODE_W-1:0]),
@@ -184,30 +205,37 @@ module cm_tree
   // ==========================================================================
   // The pair is read with the level-5 output, where the path above the last
   // branch bit is the pair address, so the pair needs no delay registers.
-  logic                   leaf_read;
-  logic                   leaf_model_enable;
-  logic [LEAF_ADDR_W-1:0] leaf_engine_addr;
-  logic [LEAF_PAIR_W-1:0] leaf_pair;
+  logic [LEAF_ADDR_W-1:0]                  leaf_engine_addr;
+  logic [LEAF_ADDR_W-1:0]                  leaf_model_addr;
+  logic [  NUM_BANKS-1:0][LEAF_PAIR_W-1:0] bank_leaf_pair;
 
-  assign leaf_read         = level_valid[TREE_DEPTH];
-  assign leaf_model_enable = model_valid_q && model_bank_q == BANK_LEAF;
-  assign leaf_engine_addr  = {level_tree[TREE_DEPTH], level_path[TREE_DEPTH][TREE_DEPTH-1:1]};
+  assign leaf_engine_addr = {level_tree[TREE_DEPTH], level_path[TREE_DEPTH][TREE_DEPTH-1:1]};
+  assign leaf_model_addr  = {model_tree_q, model_path_q};
 
-  cm_ram_1rw #(
-      .DEPTH(LEAF_DEPTH),
-      .WIDTH(LEAF_PAIR_W)
-  ) u_leaves (
-      .clk_i   (clk_i),
-      .enable_i(leaf_model_enable || leaf_read),
-      .write_i (leaf_model_enable && model_write_q),
-      .addr_i  (leaf_model_enable ? {model_tree_q, model_path_q} : leaf_engine_addr),
-      .wdata_i (model_wdata_q[LEAF_PAIR_W-1:0]),
-      .rdata_o (leaf_pair)
-  );
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_leaf_bank
+    logic leaf_read;
+    logic leaf_model_enable;
+
+    assign leaf_read         = level_valid[TREE_DEPTH] && level_bank[TREE_DEPTH] == 1'(bank);
+    assign leaf_model_enable = memory_model_enable[TREE_DEPTH][bank];
+
+    cm_ram_1rw #(
+        .DEPTH(LEAF_DEPTH),
+        .WIDTH(LEAF_PAIR_W)
+    ) u_leaves (
+        .clk_i   (clk_i),
+        .enable_i(leaf_model_enable || leaf_read),
+        .write_i (leaf_model_enable && model_write_q),
+        .addr_i  (leaf_model_enable ? leaf_model_addr : leaf_engine_addr),
+        .wdata_i (model_wdata_q[LEAF_PAIR_W-1:0]),
+        .rdata_o (bank_leaf_pair[bank])
+    );
+  end
 
   typedef struct packed {
     logic         first;
     logic         last;
+    logic         bank;
     logic         branch;
     feature_vec_t features;
   } leaf_context_t;
@@ -227,6 +255,7 @@ module cm_tree
     leaf_context_q <= '{
         first: level_first[TREE_DEPTH],
         last: level_last[TREE_DEPTH],
+        bank: level_bank[TREE_DEPTH],
         branch: level_path[TREE_DEPTH][0],
         features: level_features[TREE_DEPTH]
     };
@@ -241,10 +270,10 @@ module cm_tree
 
   always_comb begin
     model_rdata = '0;
-    if (model_read_bank_q == BANK_LEAF) begin
-      model_rdata = APB_DATA_W'(leaf_pair);
-    end else if (model_read_bank_q < BANK_LEAF) begin
-      model_rdata = APB_DATA_W'(level_rdata[model_read_bank_q]);
+    if (model_read_memory_q == MEMORY_LEAF) begin
+      model_rdata = APB_DATA_W'(bank_leaf_pair[model_read_bank_q]);
+    end else if (model_read_memory_q < MEMORY_LEAF) begin
+      model_rdata = APB_DATA_W'(level_rdata[model_read_memory_q][model_read_bank_q]);
     end
   end
 
@@ -270,18 +299,23 @@ module cm_tree
   // ==========================================================================
   typedef struct packed {
     logic         last;
+    logic         bank;
     feature_vec_t features;
   } sum_context_t;
 
-  logic signed  [ LEAF_W-1:0] leaf;
-  logic signed  [SCORE_W-1:0] score_start;
-  logic signed  [SCORE_W-1:0] score_next;
-  logic                       sum_valid_q;
-  sum_context_t               sum_context_q;
-  logic signed  [SCORE_W-1:0] sum_score_q;
+  logic         [ LEAF_PAIR_W-1:0] leaf_pair;
+  logic signed  [      LEAF_W-1:0] leaf;
+  logic signed  [BASE_SCORE_W-1:0] base_score;
+  logic signed  [     SCORE_W-1:0] score_start;
+  logic signed  [     SCORE_W-1:0] score_next;
+  logic                            sum_valid_q;
+  sum_context_t                    sum_context_q;
+  logic signed  [     SCORE_W-1:0] sum_score_q;
 
+  assign leaf_pair = bank_leaf_pair[leaf_context_q.bank];
   assign leaf = leaf_context_q.branch ? leaf_pair[LEAF_PAIR_W-1:LEAF_W] : leaf_pair[LEAF_W-1:0];
-  assign score_start = leaf_context_q.first ? SCORE_W'($signed(regs_tree_global_i.base_score[0])) : sum_score_q;
+  assign base_score = $signed(regs_tree_global_i.base_score[leaf_context_q.bank]);
+  assign score_start = leaf_context_q.first ? SCORE_W'(base_score) : sum_score_q;
   assign score_next = score_start + SCORE_W'(leaf);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,7 +327,11 @@ module cm_tree
   end
 
   always_ff @(posedge clk_i) begin
-    sum_context_q <= '{last: leaf_context_q.last, features: leaf_context_q.features};
+    sum_context_q <= '{
+        last: leaf_context_q.last,
+        bank: leaf_context_q.bank,
+        features: leaf_context_q.features
+    };
   end
 
   always_ff @(posedge clk_i) begin
@@ -375,7 +413,9 @@ module cm_tree
   class_e                    class_id;
 
   assign decide = sum_valid_q && sum_context_q.last;
-  assign score_threshold = $signed(regs_tree_channel_i[CHAN_W'(record.channel)].score_threshold[0]);
+  assign score_threshold = $signed(
+      regs_tree_channel_i[CHAN_W'(record.channel)].score_threshold[sum_context_q.bank]
+  );
   assign neutron = sum_score_q >= score_threshold;
   assign flags = sum_context_q.features[FEAT_FLAGS];
 
@@ -407,7 +447,7 @@ module cm_tree
       decision_q <= '{
           valid: 1'b1,
           class_id: class_id,
-          bank: 1'b0,
+          bank: sum_context_q.bank,
           score: sum_score_q,
           pulse: '{
               channel: record.channel,
@@ -433,12 +473,6 @@ module cm_tree
   // Fields not used here
   // ==========================================================================
   logic unused_inputs;
-  assign unused_inputs = ^{
-    regs_tree_channel_i,
-    regs_tree_global_i,
-    decision_q.valid,
-    arb_tree_issue_i.bank,
-    regs_tree_model_i.bank
-  };
+  assign unused_inputs = ^{regs_tree_channel_i, regs_tree_global_i, decision_q.valid};
 
 endmodule

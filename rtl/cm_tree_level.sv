@@ -15,23 +15,25 @@ module cm_tree_level
     input  logic                          stage_a_valid_i,
     input  logic                          stage_a_first_i,
     input  logic                          stage_a_last_i,
+    input  logic                          stage_a_bank_i,
     input  logic         [    TREE_W-1:0] stage_a_tree_i,
     input  logic         [TREE_DEPTH-1:0] stage_a_path_i,
     input  feature_vec_t                  stage_a_features_i,
     output logic                          stage_d_valid_o,
     output logic                          stage_d_first_o,
     output logic                          stage_d_last_o,
+    output logic                          stage_d_bank_o,
     output logic         [    TREE_W-1:0] stage_d_tree_o,
     output logic         [TREE_DEPTH-1:0] stage_d_path_o,
     output feature_vec_t                  stage_d_features_o,
     output logic                          level_busy_o,
 
-    // Model window
-    input  logic              model_enable_i,
-    input  logic              model_write_i,
-    input  logic [ADDR_W-1:0] model_addr_i,
-    input  logic [NODE_W-1:0] model_wdata_i,
-    output logic [NODE_W-1:0] model_rdata_o
+    // Model window, one enable and one read word per bank
+    input  logic [NUM_BANKS-1:0]             model_enable_i,
+    input  logic                             model_write_i,
+    input  logic [   ADDR_W-1:0]             model_addr_i,
+    input  logic [   NODE_W-1:0]             model_wdata_i,
+    output logic [NUM_BANKS-1:0][NODE_W-1:0] model_rdata_o
 );
 
   // ==========================================================================
@@ -47,6 +49,7 @@ module cm_tree_level
   typedef struct packed {
     logic                  first;
     logic                  last;
+    logic                  bank;
     logic [TREE_W-1:0]     tree;
     logic [TREE_DEPTH-1:0] path;
     feature_vec_t          features;
@@ -55,10 +58,10 @@ module cm_tree_level
   typedef logic [DIFF_W-1:0] vector_t;
 
   // ==========================================================================
-  // Stage a: node memory
+  // Stage a: node memories, one per bank
   // ==========================================================================
-  logic [ADDR_W-1:0] engine_addr;
-  logic [NODE_W-1:0] node_word;
+  logic [   ADDR_W-1:0]             engine_addr;
+  logic [NUM_BANKS-1:0][NODE_W-1:0] bank_word;
 
   if (LEVEL == 0) begin : g_root_addr
     assign engine_addr = stage_a_tree_i;
@@ -66,21 +69,28 @@ module cm_tree_level
     assign engine_addr = {stage_a_tree_i, stage_a_path_i[LEVEL-1:0]};
   end
 
-  // The window address is muxed in after the register because the window is
-  // used only while the engine is idle
-  cm_ram_1rw #(
-      .DEPTH(DEPTH),
-      .WIDTH(NODE_W)
-  ) u_nodes (
-      .clk_i   (clk_i),
-      .enable_i(model_enable_i || stage_a_valid_i),
-      .write_i (model_enable_i && model_write_i),
-      .addr_i  (model_enable_i ? model_addr_i : engine_addr),
-      .wdata_i (model_wdata_i),
-      .rdata_o (node_word)
-  );
+  // A bank memory is read by the engine only for trees of its own bank. The
+  // window reaches a bank the engine does not read, so the window address is
+  // muxed in after the register without stalling the engine.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic engine_read;
 
-  assign model_rdata_o = node_word;
+    assign engine_read = stage_a_valid_i && stage_a_bank_i == 1'(bank);
+
+    cm_ram_1rw #(
+        .DEPTH(DEPTH),
+        .WIDTH(NODE_W)
+    ) u_nodes (
+        .clk_i   (clk_i),
+        .enable_i(model_enable_i[bank] || engine_read),
+        .write_i (model_enable_i[bank] && model_write_i),
+        .addr_i  (model_enable_i[bank] ? model_addr_i : engine_addr),
+        .wdata_i (model_wdata_i),
+        .rdata_o (bank_word[bank])
+    );
+  end
+
+  assign model_rdata_o = bank_word;
 
   logic     read_valid_q;
   context_t read_context_q;
@@ -97,6 +107,7 @@ module cm_tree_level
     read_context_q <= '{
         first: stage_a_first_i,
         last: stage_a_last_i,
+        bank: stage_a_bank_i,
         tree: stage_a_tree_i,
         path: stage_a_path_i,
         features: stage_a_features_i
@@ -104,10 +115,11 @@ module cm_tree_level
   end
 
   // ==========================================================================
-  // Stage b: decode, operand select, shift
+  // Stage b: bank select, decode, operand select, shift
   // ==========================================================================
   // A threshold node runs through the multiplier with a constant of one, so
   // both node types share stages c and d.
+  logic        [   NODE_W-1:0] node_word;
   node_t                       node;
   logic                        node_ratio;
   feature_t                    feature_i;
@@ -116,6 +128,7 @@ module cm_tree_level
   feature_t                    multiplicand;
   logic        [RATIO_C_W-1:0] multiplier;
 
+  assign node_word = bank_word[read_context_q.bank];
   assign node = node_t'(node_word);
   assign node_ratio = node.ratio.ratio;
   assign feature_i = read_context_q.features[node.ratio.feature_i];
@@ -274,6 +287,7 @@ module cm_tree_level
   assign stage_d_valid_o    = d_valid_q;
   assign stage_d_first_o    = d_context_q.first;
   assign stage_d_last_o     = d_context_q.last;
+  assign stage_d_bank_o     = d_context_q.bank;
   assign stage_d_tree_o     = d_context_q.tree;
   assign stage_d_path_o     = d_context_q.path;
   assign stage_d_features_o = d_context_q.features;
