@@ -29,8 +29,8 @@ cm_feat       8      four trigger contexts, eight pile-up results and the next
                      sequence number per channel, gate sums, token pipeline,
                      result holding
 cm_arb        1      16 holding slots and the issue register
-cm_tree       1      six levels (cm_tree_level) with node RAMs, leaf-pair RAM,
-                     32-entry record memory, leaf sum
+cm_tree       1      six levels (cm_tree_level) with two node RAMs each, two
+                     leaf-pair RAMs, 32-entry record memory, leaf sum
 cm_rel        1      16 release queues of 8 entries
 cm_fab        1      event queue of 8 records, histogram queue of 4 hits,
                      capture request queue of 8, window reader
@@ -253,11 +253,12 @@ elaborate at 4 for the four-channel proofs.
 4.2 cm_tree
 -----------
 
-Level d holds 64 x 2^d node words of 25 bits at address {tree, path}. Each
-level has four stages, which are listed below.
+Level d holds 64 x 2^d node words of 25 bits at address {tree, path}, in one
+RAM per model bank. Each level has four stages, which are listed below.
 
-* In stage a the registered address reads the level's RAM.
-* Stage b decodes the node, selects the operands and shifts f_i by k.
+* In stage a the registered address reads the level's RAM of the tree's bank.
+* Stage b selects the word of the tree's bank, decodes the node, selects the
+  operands and shifts f_i by k.
 * Stage c forms the radix-4 Booth partial products of f_j x c and the
   minuend in carry-save form, the first half of the 21 x 12 multiplier.
 * Stage d resolves the sign of the 37-bit difference, takes the branch and
@@ -269,17 +270,42 @@ bit is the pair address, and the leaf sum and the class decision follow. The
 28 edges of ENGINE_DEPTH are the issue register of cm_tree (stage a of level
 0), the 24 level stages, the leaf read, the leaf sum and the decision register.
 
-Only the tree number, the path and the features travel down the levels. The
-rest of the pulse (channel, stamp, time, baseline, sequence) is written into
-the record memory by the pulse's last tree and read one edge before the
-decision. The write slot advances by one at each edge and the read address
-trails it by ENGINE_DEPTH - 2 = 26, so a slot is rewritten only after 32
-edges.
+Only the tree number, the bank, the path and the features travel down the
+levels. The rest of the pulse (channel, stamp, time, baseline, sequence) is
+written into the record memory by the pulse's last tree and read one edge
+before the decision. The write slot advances by one at each edge and the read
+address trails it by ENGINE_DEPTH - 2 = 26, so a slot is rewritten only after
+32 edges.
+
+The two model banks have separate node RAMs at every level and separate
+leaf-pair RAMs, each of the same shape as a single model's. A tree enters with
+its bank (arb_tree_issue_i.bank), and only the RAM of that bank is read for
+it. The bank then picks the RAM output with a 2:1 word multiplexer after the
+macro read, in stage b of each level and before the leaf sum. cm_arb gives
+every tree of a pulse the same bank. The items taken from the bank are listed
+in the following table.
+
+============================  ===================  ==============================
+Item                          Taken at             Source
+============================  ===================  ==============================
+node word                     stage b, each level  node RAM of the bank
+leaf pair                     leaf sum             leaf-pair RAM of the bank
+starting score                leaf sum, first      regs_tree_global_i.base_score
+                              tree                 [bank], signed
+score threshold               class decision       regs_tree_channel_i[channel]
+                                                   .score_threshold[bank], signed
+record bank                   decision register    decision_t.bank
+============================  ===================  ==============================
 
 A model window word h below 63 maps to level floor(log2(h + 1)) and path
-h + 1 - 2^level, and words 64 to 95 are the leaf pairs. The window address is
-multiplexed in after the stage a register, which is allowed because the
-window is used only while the engine is idle.
+h + 1 - 2^level, and words 64 to 95 are the leaf pairs. An access reaches only
+the RAM of regs_tree_model_i.bank. Its address is multiplexed into that
+RAM's single port after the stage a register, and the engine is never stalled
+for it. This relies on
+cm_regs, which while the block is not idle lets the window reach only a
+STANDBY bank, whose RAMs no tree reads (Comrie-PSD Interface Specification,
+section 17.6). cm_tree_checker asserts that a window access and an engine
+read never meet on one RAM in one cycle.
 
 4.3 cm_rel
 ----------
@@ -307,8 +333,8 @@ arb_tree_issue_o         first tree (first = 1) loaded at t_i >= t_h +
                          no idle edge while a pulse is eligible
 arb_regs_stat_o          issue with each tree, grant with the first tree and
                          wait_cycles = t_i - t_h
-tree_all_decision_o      loaded at t_d = t_i + T - 1 + ENGINE_DEPTH (28), valid
-                         for one cycle
+tree_all_decision_o      loaded at t_d = t_i + T_b - 1 + ENGINE_DEPTH (28),
+                         valid for one cycle
 tree_regs_model_ready_o  one-cycle pulse with the read data, three edges after
                          the request
 rel_out_*_o              strobe flop loaded at t_r - 1, seen high at edge t_r
@@ -517,19 +543,20 @@ to no instance here. The instances are listed in the following table.
 Instance                    Count   Depth x width  Macro                 Tiles
 ==========================  ======  =============  ====================  ======
 cm_wbuf u_ram               16      256 x 64       fakeram_256x64        1
-cm_tree level 0 u_nodes     1       64 x 25        fakeram7_64x25        1
-cm_tree level 1 u_nodes     1       128 x 25       fakeram7_64x25        2
-cm_tree level 2 u_nodes     1       256 x 25       fakeram7_256x32       1
-cm_tree level 3 u_nodes     1       512 x 25       fakeram7_256x32       2
-cm_tree level 4 u_nodes     1       1024 x 25      fakeram7_256x32       4
-cm_tree level 5 u_nodes     1       2048 x 25      fakeram7_2048x39      1
-cm_tree u_leaves            1       2048 x 32      fakeram7_2048x39      1
+cm_tree level 0 u_nodes     2       64 x 25        fakeram7_64x25        1
+cm_tree level 1 u_nodes     2       128 x 25       fakeram7_64x25        2
+cm_tree level 2 u_nodes     2       256 x 25       fakeram7_256x32       1
+cm_tree level 3 u_nodes     2       512 x 25       fakeram7_256x32       2
+cm_tree level 4 u_nodes     2       1024 x 25      fakeram7_256x32       4
+cm_tree level 5 u_nodes     2       2048 x 25      fakeram7_2048x39      1
+cm_tree u_leaves            2       2048 x 32      fakeram7_2048x39      1
 cm_tree u_records           1       32 x 99        fakeregfile_32x46     3
 cm_hist u_bins              1       4096 x 24      fakeram7_2048x39      2
 cm_fab_stage u_samples      1       128 x 64       fakeregfile_128x64    1
 ==========================  ======  =============  ====================  ======
 
-The design uses 34 macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
+The tree instances are counted once per model bank. The design uses 46
+macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
 are cm_fifo instances in flops.
 
 7 Assertions
@@ -549,7 +576,8 @@ cm_feat_checker        contexts, gate start, record latency, CFD round trip,
                        rebuilt stamps and sequence numbers against the triggers
 cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
 cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
-cm_tree_checker        decision order and depth, model access while idle
+cm_tree_checker        decision order, depth and bank, one bank per pulse, no
+                       window access and engine read on one RAM in one cycle
 cm_rel_checker         no late decision, no full queue, one strobe at a time
 cm_fab_checker         sink decode, occupancy, one drop per refused copy
 cm_fab_wave_checker    request order, window reads complete and not rewritten,
