@@ -29,16 +29,33 @@ module cm_arb
   logic                issue_first_q;
   logic                issue_last_q;
   logic   [TREE_W-1:0] issue_tree_q;
+  logic                issue_bank_q;
+  logic   [TREE_W-1:0] issue_last_tree_q;
   pulse_t              issue_pulse_q;
-  logic   [TREE_W-1:0] last_tree;
   logic                engine_free;
   logic                decision_valid_q;
   logic   [CHAN_W-1:0] decision_channel_q;
   logic                grant;
 
-  assign last_tree   = TREE_W'(regs_arb_global_i.tree_count[0] - TREE_COUNT_W'(1));
   assign engine_free = !issue_valid_q || issue_last_q;
   assign grant       = engine_free && decision_valid_q;
+
+  // ==========================================================================
+  // Bank of a held pulse
+  // ==========================================================================
+  // While the old bank drains, every held pulse was triggered less than L
+  // cycles from the swap edge, so the sign of its stamp's distance from
+  // swap_stamp tells old from new within the 13-bit wrap.
+  logic [NUM_CHAN/2-1:0] hold_bank;
+
+  for (genvar pair = 0; pair < NUM_CHAN / 2; pair++) begin : g_hold_bank
+    logic [STAMP_W-1:0] since_swap;
+    logic               before_swap;
+
+    assign since_swap      = feat_arb_record_i[pair].pulse.stamp - regs_arb_bank_i.swap_stamp;
+    assign before_swap     = regs_arb_bank_i.draining && since_swap[STAMP_W-1];
+    assign hold_bank[pair] = regs_arb_bank_i.active ^ before_swap;
+  end
 
   // ==========================================================================
   // Holding slots
@@ -47,6 +64,7 @@ module cm_arb
   logic   [NUM_CHAN-1:0]             slot_grant;
   logic   [NUM_CHAN-1:0]             slot_valid_q;
   pulse_t [NUM_CHAN-1:0]             slot_pulse_q;
+  logic   [NUM_CHAN-1:0]             slot_bank_q;
   logic   [NUM_CHAN-1:0][WAIT_W-1:0] slot_held_q;
   logic   [  WAIT_W-1:0]             cycle_q;
 
@@ -76,6 +94,7 @@ module cm_arb
     always_ff @(posedge clk_i) begin
       if (slot_load[ch]) begin
         slot_pulse_q[ch] <= record.pulse;
+        slot_bank_q[ch]  <= hold_bank[ch/2];
         slot_held_q[ch]  <= cycle_q;
       end
     end
@@ -146,9 +165,19 @@ module cm_arb
   // ==========================================================================
   // Issue register
   // ==========================================================================
-  logic [TREE_W-1:0] next_tree;
+  // The granted pulse's own tree count ends its turn. It is read through the
+  // registered channel, so the round robin above keeps its timing.
+  logic                    grant_bank;
+  logic [TREE_COUNT_W-1:0] grant_trees;
+  logic [      TREE_W-1:0] next_tree;
+  logic                    next_last;
 
+  assign grant_bank = slot_bank_q[decision_channel_q];
+  assign grant_trees = regs_arb_global_i.tree_count[grant_bank];
   assign next_tree = engine_free ? '0 : issue_tree_q + TREE_W'(1);
+
+  assign next_last = grant ? grant_trees == TREE_COUNT_W'(1) :
+      !engine_free && next_tree == issue_last_tree_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +188,7 @@ module cm_arb
     end else begin
       issue_valid_q <= !engine_free || grant;
       issue_first_q <= grant;
-      issue_last_q  <= (!engine_free || grant) && next_tree == last_tree;
+      issue_last_q  <= next_last;
       issue_tree_q  <= next_tree;
     end
   end
@@ -170,6 +199,8 @@ module cm_arb
     if (grant) begin
       issue_pulse_q         <= slot_pulse_q[decision_channel_q];
       issue_pulse_q.channel <= CHANNEL_W'(decision_channel_q);
+      issue_bank_q          <= grant_bank;
+      issue_last_tree_q     <= TREE_W'(grant_trees - TREE_COUNT_W'(1));
     end
   end
 
@@ -177,7 +208,7 @@ module cm_arb
           valid: issue_valid_q,
           first: issue_first_q,
           last: issue_last_q,
-          bank: 1'b0,
+          bank: issue_bank_q,
           tree: issue_tree_q,
           pulse: issue_pulse_q
       };
@@ -212,8 +243,6 @@ module cm_arb
   assign unused_global = ^{
     regs_arb_global_i.run,
     regs_arb_global_i.tree_max,
-    regs_arb_global_i.tree_count[1],
-    regs_arb_bank_i,
     regs_arb_global_i.base_score,
     regs_arb_global_i.latency,
     regs_arb_global_i.sync_value
