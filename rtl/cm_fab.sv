@@ -53,12 +53,19 @@ module cm_fab
   // ==========================================================================
   logic [SINK_TABLE_W-1:0] sink_table;
   logic [   NUM_SINKS-1:0] route;
+  logic [   NUM_SINKS-1:0] bank_pass;
 
   assign sink_table = regs_fab_channel_i[tree_fab_decision_i.pulse.channel].sink_table;
 
+  // Histogram bank filter
+  always_comb begin
+    bank_pass                 = '1;
+    bank_pass[SINK_HISTOGRAM] = tree_fab_decision_i.bank == regs_fab_hist_bank_i;
+  end
+
   always_comb begin
     for (int sink = 0; sink < NUM_SINKS; sink++) begin
-      route[sink] = tree_fab_decision_i.valid
+      route[sink] = tree_fab_decision_i.valid && bank_pass[sink]
           && sink_table[NUM_SINKS*int'(tree_fab_decision_i.class_id)+sink];
     end
   end
@@ -194,8 +201,5 @@ module cm_fab
   // the engine output and the queue write.
   assign fab_regs_busy_o = tree_fab_decision_i.valid || (event_count != '0) || (hist_count != '0) ||
       wave_busy || stage_busy;
-
-  logic unused_hist_bank;
-  assign unused_hist_bank = regs_fab_hist_bank_i;
 
 endmodule

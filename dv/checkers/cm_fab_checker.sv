@@ -16,6 +16,7 @@ module cm_fab_checker
     input logic rst_ni,
 
     input decision_t                      tree_fab_decision_i,
+    input logic                           regs_fab_hist_bank_i,
     input logic       [ SINK_TABLE_W-1:0] sink_table,
     input logic       [    NUM_SINKS-1:0] route,
     input logic                           event_in_ready,
@@ -48,12 +49,34 @@ module cm_fab_checker
   // Decode
   // ==========================================================================
   logic [SINK_TABLE_W-1:0] class_sinks;
+  logic                    other_bank;
+  logic [   NUM_SINKS-1:0] expected_route;
 
   assign class_sinks = sink_table >> (NUM_SINKS * tree_fab_decision_i.class_id);
+  assign other_bank  = tree_fab_decision_i.bank != regs_fab_hist_bank_i;
+
+  always_comb begin
+    expected_route = tree_fab_decision_i.valid ? class_sinks[NUM_SINKS-1:0] : '0;
+    if (other_bank) begin
+      expected_route[SINK_HISTOGRAM] = 1'b0;
+    end
+  end
 
   assert_route_from_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) route == expected_route);
+
+  // ==========================================================================
+  // Histogram bank filter
+  // ==========================================================================
+  // A record of the other bank is not offered to the histogram queue, and is
+  // not counted as a drop in the next cycle even when the queue is full.
+  assert_other_bank_not_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    route == (tree_fab_decision_i.valid ? class_sinks[NUM_SINKS-1:0] : '0));
+    tree_fab_decision_i.valid && other_bank |-> !route[SINK_HISTOGRAM]);
+
+  assert_other_bank_not_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tree_fab_decision_i.valid && other_bank |=> !fab_regs_drop_hist_o);
 
   // ==========================================================================
   // Occupancy
@@ -130,6 +153,7 @@ bind cm_fab cm_fab_checker #(
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .tree_fab_decision_i  (tree_fab_decision_i),
+    .regs_fab_hist_bank_i (regs_fab_hist_bank_i),
     .sink_table           (sink_table),
     .route                (route),
     .event_in_ready       (event_in_ready),
