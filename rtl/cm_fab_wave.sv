@@ -88,7 +88,7 @@ module cm_fab_wave
 
   assign request_in.header.channel      = record_channel;
   assign request_in.header.class_id     = tree_fab_decision_i.class_id;
-  assign request_in.header.bank         = 1'b0;
+  assign request_in.header.bank         = tree_fab_decision_i.bank;
   assign request_in.header.seq          = tree_fab_decision_i.pulse.seq;
   assign request_in.header.score        = tree_fab_decision_i.score;
   assign request_in.header.time_stamp   = tree_fab_decision_i.pulse.time_stamp;
@@ -558,7 +558,6 @@ module cm_fab_wave
   logic unused_bits;
   assign unused_bits = ^{
     tree_fab_decision_i.valid,
-    tree_fab_decision_i.bank,
     slot_difference[0],
     wbuf_fab_data_i[0].ready
   };

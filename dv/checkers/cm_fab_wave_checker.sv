@@ -21,6 +21,7 @@ module cm_fab_wave_checker
     input channel_cfg_vec_t                 regs_fab_channel_i,
 
     // Request queue and head
+    input logic               record_bank,
     input logic               route,
     input logic               request_room,
     input wave_header_t       request_header,
@@ -67,6 +68,7 @@ module cm_fab_wave_checker
 
   typedef struct {
     int unsigned channel;
+    logic        bank;
     int unsigned seq;
     int unsigned samples;
     longint      gate;
@@ -133,6 +135,7 @@ module cm_fab_wave_checker
   int unsigned entry_words_q;
   longint      drops_expected_q;
   longint      drops_seen_q;
+  logic        record_bank_q;
 
   function automatic longint gate_sample(wave_header_t header, logic [STAMP_W-1:0] stamp);
     automatic int unsigned ch = int'(header.channel);
@@ -211,7 +214,8 @@ module cm_fab_wave_checker
     header_ok   = served_q.size() != 0 && fab_dma_wave_o.first &&
         int'(delivered[3:0]) == delivered_head.channel &&
         int'(delivered[23:8]) == delivered_head.seq &&
-        int'(delivered[56:48]) == delivered_head.samples && delivered[7:6] == '0 &&
+        int'(delivered[56:48]) == delivered_head.samples && delivered[6] == delivered_head.bank &&
+        delivered[7] == 1'b0 &&
         delivered[63:57] == '0 && int'(fab_dma_wave_o.words) == entry_words;
     sample_ok   = staged_q.size() != 0 && staged_q[0] == delivered;
     framing_ok  = fab_dma_wave_o.last == (delivered_q + 1 == entry_words) &&
@@ -237,10 +241,12 @@ module cm_fab_wave_checker
       serve_cycle_q    <= 0;
       first_word_q     <= 0;
       current_q        <= '{default: 0};
+      record_bank_q    <= 1'b0;
     end else begin
       if (route && request_room) begin
         automatic request_t request;
         request.channel   = int'(request_header.channel);
+        request.bank      = record_bank_q;
         request.seq       = int'(request_header.seq);
         request.samples   = int'(request_header.capture_len) + 1;
         request.gate      = gate_sample(request_header, request_stamp);
@@ -283,6 +289,7 @@ module cm_fab_wave_checker
         end
       end
 
+      record_bank_q    <= record_bank;
       drops_expected_q <= drops_expected_q + longint'(route && !request_room) + longint'(drop_late);
       drops_seen_q     <= drops_seen_q + longint'(fab_regs_drop_wave_o);
     end
@@ -405,6 +412,7 @@ bind cm_fab cm_fab_wave_checker u_cm_fab_wave_checker (
     .time_fab_cycle_i    (time_fab_cycle_i),
     .adc_fab_sample_i    (adc_fab_sample_i),
     .regs_fab_channel_i  (regs_fab_channel_i),
+    .record_bank         (tree_fab_decision_i.bank),
     .route               (u_wave.arrival_valid_q),
     .request_room        (u_wave.request_room),
     .request_header      (u_wave.arrival_q.header),
