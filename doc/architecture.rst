@@ -48,13 +48,13 @@ samples and plays them back 40 samples later as the readback stream, from
 which cm_feat takes the features. Because of this delay the whole gate,
 pre-trigger samples included, is read after its trigger is known.
 
-cm_arb holds the feature records and issues each pulse's T trees to cm_tree,
-one tree per cycle. The decision record goes to cm_rel, which drives the
-strobe at the release edge, and to cm_fab, which copies it to the queues of
-cm_dma and cm_hist. cm_regs holds the configuration and the counters and
-gives the host its windows into the model and histogram memories. Cell counts
-and timing slack after synthesis are given in the measured results of the
-README.
+cm_arb holds the feature records and issues the T_b trees of each pulse's
+model bank to cm_tree, one tree per cycle. The decision record goes to
+cm_rel, which drives the strobe at the release edge, and to cm_fab, which
+copies it to the queues of cm_dma and cm_hist. cm_regs holds the
+configuration and the counters and gives the host its windows into the model
+and histogram memories. Cell counts and timing slack after synthesis are
+given in the measured results of the README.
 
 2 Cycle convention
 ==================
@@ -246,9 +246,26 @@ is presented, and frees it at the grant. The choice for edge t + 1 is made in
 the cycle before it from the slots as they will stand after edge t, with the
 slot granted at t removed, a slot loaded at t added and the pointer moved to
 the granted channel. A pulse held at t can therefore issue at t + 1, which
-keeps the wait within 16 T at T = 1. The tree count T is read from
-regs_arb_global_i.tree_count. NUM_CHAN is 16 in cm_top and the unit must also
-elaborate at 4 for the four-channel proofs.
+keeps the wait within 16 T at T = 1. NUM_CHAN is 16 in cm_top and the unit
+must also elaborate at 4 for the four-channel proofs.
+
+Each slot also stores the bank of its pulse, decided at the hold from the
+stamp and from regs_arb_bank_i as seen in the cycle of the hold. The bank is
+the active bank, except while the old bank drains, when a pulse with
+(stamp - swap_stamp) mod 8192 of 4096 or more takes the other bank. The rule
+is exact because a held pulse has t_h - L < n_t <= t_h - 104, and cm_regs
+shows the swap from edge e_s + 3 with swap_stamp = e_s mod 8192. While it
+shows DRAINING every held pulse therefore lies less than 4,096 cycles from
+e_s. One 13-bit subtraction per pair forms the bank, off the arbiter's path.
+
+At the grant the granted slot's bank selects its tree count T_b from
+regs_arb_global_i.tree_count. The select is a 16:1 mux on the registered
+channel followed by a 2:1 mux of the two 7-bit counts, so the round robin
+keeps its timing. The issue register holds the bank and the pulse's last
+tree number T_b - 1 for the whole turn, and the next pulse issues at the edge
+after that last tree, whatever its bank and T_b. The wait bound is that of
+the specification at T_max (regs_arb_global_i.tree_max), and only the bound
+checker reads T_max.
 
 4.2 cm_tree
 -----------
@@ -303,8 +320,9 @@ Signal                   Timing rule
 holding slot             loaded at t_h, the edge after the record is presented
 arb_tree_issue_o         first tree (first = 1) loaded at t_i >= t_h +
                          ARB_ELIGIBLE (1) when the engine is free, trees 1 to
-                         T - 1 at the following edges, last = 1 on tree T - 1,
-                         no idle edge while a pulse is eligible
+                         T_b - 1 at the following edges, last = 1 on tree
+                         T_b - 1, the slot's bank on every tree, no idle edge
+                         while a pulse is eligible
 arb_regs_stat_o          issue with each tree, grant with the first tree and
                          wait_cycles = t_i - t_h
 tree_all_decision_o      loaded at t_d = t_i + T - 1 + ENGINE_DEPTH (28), valid
@@ -346,7 +364,11 @@ because the engine owns the node memories then.
 
 cm_fab decodes each decision through the channel's sink table in its arrival
 cycle. Its event queue is built in flops, because the formatter reads the
-8 x 293-bit head directly.
+8 x 293-bit head directly. A record whose bank differs from
+regs_fab_hist_bank_i (HIST_CTRL.BANK) is not routed to the histogram queue,
+so it is neither binned nor counted in FAB_DROP_HIST. The event and waveform
+sinks take the records of both banks, and cm_fab_wave copies the record's
+bank into the waveform header.
 
 cm_hist takes hits only in write-slot cycles. Its three-stage binning
 pipeline then lands each RAM read in a read-slot cycle, and the update of the
@@ -405,7 +427,7 @@ come.
 --------------------
 
 cm_fab_wave holds the capture requests and reads their windows, and
-cm_fab_stage holds the staging buffer. A request is 128 bits (the header
+cm_fab_stage holds the staging buffer. A request is 129 bits (the header
 fields of section 11.2 of the specification, CAPTURE_LEN and the stamp) and
 waits in a flop FIFO of 8 until it is served or dropped. A routed record is
 registered with its capture length for one cycle before it enters the FIFO.
@@ -548,12 +570,16 @@ cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
 cm_feat_checker        contexts, gate start, record latency, CFD round trip,
                        rebuilt stamps and sequence numbers against the triggers
 cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
-cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
+cm_arb_checker         slot ownership, grants, bank of each held pulse, turns
+                       of exactly T_b trees of the issued bank, wait bound at
+                       T_max
 cm_tree_checker        decision order and depth, model access while idle
 cm_rel_checker         no late decision, no full queue, one strobe at a time
-cm_fab_checker         sink decode, occupancy, one drop per refused copy
+cm_fab_checker         sink decode, histogram bank filter, occupancy, one drop
+                       per refused copy
 cm_fab_wave_checker    request order, window reads complete and not rewritten,
-                       staged words against the live stream, entry framing,
+                       staged words against the live stream, entry framing
+                       and header bank,
                        staging overflow, turns, drop count, head age
 cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads,
                        no update after the sweep of its bin
