@@ -30,6 +30,9 @@ static void load_apb(const char *path) {
     fprintf(stderr, "cm_feature_dump: cannot open %s\n", path);
     exit(1);
   }
+
+  // Model files hold no TREE_MAX, and a MODEL write above it is refused
+  cm_model_apb_write(0x064, 64, 0xF, 0, 1);
   while (fgets(line, sizeof(line), file)) {
     unsigned addr, data;
     char *hash = strchr(line, '#');

@@ -21,6 +21,7 @@ typedef struct {
   int      channel;
   int      class_id;
   int      late;
+  int      bank;
   int32_t  score;
   int32_t  energy;
 } record_t;
@@ -47,12 +48,37 @@ typedef struct {
 // ============================================================================
 // Model state
 // ============================================================================
+// One model bank: everything that classifies a pulse
+typedef struct {
+  uint32_t trees;
+  uint32_t base_score;
+  uint32_t threshold[CMM_CHANNELS];
+  uint32_t node[CMM_TREES][CMM_NODES];
+  uint32_t leaf[CMM_TREES][CMM_LEAF_PAIRS];
+  uint8_t  node_known[CMM_TREES][CMM_NODES];
+  uint8_t  leaf_known[CMM_TREES][CMM_LEAF_PAIRS];
+} bank_t;
+
+// A swap that has reached its swap edge
+typedef struct {
+  int64_t edge;
+  int     bank;
+  int64_t latency;
+} swap_t;
+
+#define SWAP_HISTORY  64
+#define IDLE_HISTORY  64
+#define ISSUE_HISTORY 256
+
+typedef struct {
+  int64_t edge;
+  int     trees;
+} issue_span_t;
+
 typedef struct {
   // Global registers
   uint32_t ctrl;
   uint32_t latency;
-  uint32_t model;
-  uint32_t base_score;
   uint32_t sync_lo;
   uint32_t sync_hi;
   uint64_t sync_before;
@@ -64,6 +90,39 @@ typedef struct {
   uint32_t late_count;
   uint32_t fab_drop_wave;
   uint32_t hist_drops;
+  uint32_t hist_bank;
+  uint32_t tree_max;
+  uint32_t bank_sel;
+  uint32_t swap_lo;
+  uint32_t swap_hi;
+
+  // Swap pipeline. An arming episode reads ARM = 1 from arm_from to
+  // arm_until; arm_until stays CMM_NEVER while the swap is pending.
+  int      armed;
+  int64_t  arm_from;
+  int64_t  arm_until;
+  int64_t  arm_checked;
+  uint64_t swap_time;
+  swap_t   swaps[SWAP_HISTORY];
+  int      swap_count;
+  int      swaps_dropped;
+  int64_t  drained_clear;
+
+  // STATUS.IDLE seen at these edges, and the edges of writes that end an
+  // idle spell (an accepted RUN = 1 or a histogram clear)
+  int64_t  idle_seen[IDLE_HISTORY];
+  int      idle_seen_count;
+  int64_t  idle_breaks[IDLE_HISTORY];
+  int      idle_break_count;
+  int64_t  run_on;
+  int64_t  run_off;
+  int64_t  last_release;
+
+  // Engine busy edges since the last ENGINE_BUSY clear
+  int64_t  busy_from;
+  uint64_t busy_edges;
+  issue_span_t spans[ISSUE_HISTORY];
+  int      span_count;
 
   // Ring registers
   uint32_t ring_ctrl[2];
@@ -76,11 +135,8 @@ typedef struct {
   uint32_t chan_reg[CMM_CHANNELS][11];
   uint32_t chan_sinks[CMM_CHANNELS];
 
-  // Model window
-  uint32_t node[CMM_TREES][CMM_NODES];
-  uint32_t leaf[CMM_TREES][CMM_LEAF_PAIRS];
-  uint8_t  node_known[CMM_TREES][CMM_NODES];
-  uint8_t  leaf_known[CMM_TREES][CMM_LEAF_PAIRS];
+  // Model banks
+  bank_t   bank[2];
 
   // Engine and release
   int64_t  edge;
@@ -131,8 +187,17 @@ enum {
   REG_HIST_CTRL      = 0x054,
   REG_HIST_SCORE     = 0x058,
   REG_HIST_ENERGY    = 0x05C,
-  REG_HIST_DROPS     = 0x060
+  REG_HIST_DROPS     = 0x060,
+  REG_TREE_MAX       = 0x064,
+  REG_BANK_SEL       = 0x068,
+  REG_SWAP_CTRL      = 0x06C,
+  REG_SWAP_LO        = 0x070,
+  REG_SWAP_HI        = 0x074,
+  REG_BANK_STATUS    = 0x078
 };
+
+// Bank states of BANK_STATUS
+enum { BANK_STANDBY = 0, BANK_ACTIVE = 1, BANK_DRAINING = 2 };
 
 enum {
   RING_CTRL   = 0x00,
@@ -167,7 +232,8 @@ enum {
 #define IRQ_CFG_ERROR 0x001u
 #define IRQ_LATE      0x008u
 #define IRQ_FAB_DROP  0x400u
-#define IRQ_CAUSES    0x1FFFu
+#define IRQ_BANK_DRAINED 0x2000u
+#define IRQ_CAUSES    0x3FFFu
 
 // ============================================================================
 // Queues
@@ -262,17 +328,22 @@ static void heap_pop(heap_t *heap) {
 // ============================================================================
 // Derived settings
 // ============================================================================
-static int tree_count(void) {
-  return (int)(model.model & 0x7F);
+// Wait, L_min and the dead time are sized for T_max, whatever the banks hold
+static int tree_limit(void) {
+  return (int)(model.tree_max & 0x7F);
+}
+
+static int bank_trees(int bank) {
+  return (int)(model.bank[bank & 1].trees & 0x7F);
 }
 
 static int engine_wait_max(void) {
-  int trees = tree_count();
+  int trees = tree_limit();
   return 15 * trees + (trees - 1 > 1 ? trees - 1 : 1);
 }
 
 static int latency_min(void) {
-  int trees = tree_count();
+  int trees = tree_limit();
   int feature_max = 0;
   int ch;
 
@@ -328,9 +399,6 @@ static void decode_channel(int ch) {
   cfg->gain            = value & 0xFFFF;
   cfg->energy_shift    = (value >> 16) & 0x1F;
   cfg->energy_offset   = (int16_t)(reg[CH_ENERGY_OFFSET / 4] & 0xFFFF);
-
-  value = reg[CH_SCORE_THRESHOLD / 4] & 0xFFFFFF;
-  cfg->score_threshold = (int32_t)(value << 8) >> 8;
 }
 
 static void update_dead_times(void) {
@@ -391,34 +459,250 @@ static int node_branch(uint32_t word, const int *features) {
   return features[i] >= ((int32_t)((word & 0x1FFFFF) << 11) >> 11);
 }
 
-static int32_t tree_score(const int *features) {
-  int32_t score = (int16_t)(model.base_score & 0xFFFF);
-  int     trees = tree_count();
-  int     tree;
+static int32_t tree_score(const int *features, int bank_index) {
+  const bank_t *bank  = &model.bank[bank_index & 1];
+  int32_t       score = (int16_t)(bank->base_score & 0xFFFF);
+  int           trees = (int)(bank->trees & 0x7F);
+  int           tree;
 
   for (tree = 0; tree < trees; tree++) {
     int path = 0;
     int level;
     int branch = 0;
     for (level = 0; level < 6; level++) {
-      branch = node_branch(model.node[tree][(1 << level) - 1 + path], features);
+      branch = node_branch(bank->node[tree][(1 << level) - 1 + path], features);
       if (level < 5) {
         path = 2 * path + branch;
       }
     }
-    score += (int16_t)((model.leaf[tree][path] >> (branch ? 16 : 0)) & 0xFFFF);
+    score += (int16_t)((bank->leaf[tree][path] >> (branch ? 16 : 0)) & 0xFFFF);
   }
   return score;
 }
 
-static int classify(const int *features, int32_t score, int ch) {
+static int32_t bank_threshold(int bank_index, int ch) {
+  uint32_t value = model.bank[bank_index & 1].threshold[ch] & 0xFFFFFF;
+  return (int32_t)(value << 8) >> 8;
+}
+
+static int classify(const int *features, int32_t score, int ch, int bank_index) {
   if (features[7] & 1) {
     return CMM_SATURATED;
   }
   if (features[7] & 2) {
     return CMM_PILEUP;
   }
-  return score >= cmm_front.cfg[ch].score_threshold ? CMM_NEUTRON : CMM_GAMMA;
+  return score >= bank_threshold(bank_index, ch) ? CMM_NEUTRON : CMM_GAMMA;
+}
+
+// ============================================================================
+// Swap edge and bank states
+// ============================================================================
+#define TS_HALF    (((uint64_t)1) << 47)
+#define SWAP_DELAY 3
+
+static int idle_known_at(int64_t edge);
+
+// First edge in [from, to] at which (TS(e) - S) mod 2^48 < 2^47, or CMM_NEVER.
+// Between sync loads TS counts up by one an edge, so each stretch is solved
+// directly.
+static int64_t swap_search(int64_t from, int64_t to) {
+  int64_t start = from;
+
+  while (start <= to) {
+    int64_t  end = to;
+    uint64_t distance;
+    uint64_t ahead;
+    int      index;
+    for (index = 0; index < cmm_front.sync_count; index++) {
+      int64_t load = cmm_front.sync[index].edge;
+      if (load > start && load - 1 < end) {
+        end = load - 1;
+      }
+    }
+    distance = (cmm_timestamp(start) - model.swap_time) & CMM_TS_MASK;
+    if (distance < TS_HALF) {
+      return start;
+    }
+    ahead = CMM_TS_MASK + 1 - distance;
+    if ((int64_t)ahead <= end - start) {
+      return start + (int64_t)ahead;
+    }
+    start = end + 1;
+  }
+  return CMM_NEVER;
+}
+
+static int bank_before(int index) {
+  return index > 0 ? model.swaps[index - 1].bank : (model.swap_count ? !model.swaps[0].bank : 0);
+}
+
+static void swap_fire(int64_t edge) {
+  swap_t *swap;
+  int     old_bank = model.swap_count ? model.swaps[model.swap_count - 1].bank : 0;
+
+  if (model.swap_count == SWAP_HISTORY) {
+    memmove(&model.swaps[0], &model.swaps[1], sizeof(swap_t) * (SWAP_HISTORY - 1));
+    model.swap_count--;
+    model.swaps_dropped++;
+  }
+  swap          = &model.swaps[model.swap_count++];
+  swap->edge    = edge;
+  swap->bank    = !old_bank;
+  swap->latency = model.latency;
+  model.armed     = 0;
+  model.arm_until = edge + SWAP_DELAY - 1;
+}
+
+// The compare has been evaluated for every edge up to `edge`
+static void swap_resolve(int64_t edge) {
+  int64_t found;
+
+  if (!model.armed || edge <= model.arm_checked) {
+    return;
+  }
+  found = swap_search(model.arm_checked + 1, edge);
+  model.arm_checked = edge;
+  if (found != CMM_NEVER) {
+    swap_fire(found);
+  }
+}
+
+// Bank of a pulse whose trigger sample's port edge is `port_edge`
+static int bank_of(int64_t port_edge) {
+  int index;
+
+  swap_resolve(port_edge);
+  for (index = model.swap_count - 1; index >= 0; index--) {
+    if (model.swaps[index].edge <= port_edge) {
+      return model.swaps[index].bank;
+    }
+  }
+  return bank_before(0);
+}
+
+static int arm_reads(int64_t edge) {
+  swap_resolve(edge);
+  return model.arm_from != CMM_NEVER && edge >= model.arm_from && edge <= model.arm_until;
+}
+
+// The old bank is STANDBY from an edge in [*first, *last]. It is DRAINING
+// from e_s + 3 for L edges, and ends early at the edge after the first edge
+// of the drain at which STATUS.IDLE is set. The model does not compute IDLE,
+// so it narrows the range from idle seen by the testbench and from edges at
+// which RUN or pulses in flight keep IDLE clear.
+static void drain_bounds(const swap_t *swap, int64_t *first, int64_t *last) {
+  int64_t start = swap->edge + SWAP_DELAY;
+  int64_t stop  = swap->edge + swap->latency + SWAP_DELAY - 1;
+  int64_t busy  = start - 1;
+  int     index;
+
+  *last = stop + 1;
+  if (idle_known_at(start)) {
+    *first = start + 1;
+    *last  = start + 1;
+    return;
+  }
+  for (index = 0; index < model.idle_seen_count; index++) {
+    int64_t seen = model.idle_seen[index];
+    if (seen > start && seen <= stop && seen + 1 < *last) {
+      *last = seen + 1;
+    }
+  }
+
+  // RUN set all along the start of the drain keeps IDLE clear
+  if (model.run_on != CMM_NEVER && model.run_on + 1 <= start) {
+    int64_t run_end = model.run_off == CMM_NEVER ? model.edge + 1 : model.run_off;
+    if (run_end > busy) {
+      busy = run_end;
+    }
+  }
+  *first = busy + 2 > start + 1 ? busy + 2 : start + 1;
+  if (*first > *last) {
+    *first = *last;
+  }
+}
+
+// States as seen by an access at `edge`. Returns 0 when they depend on an
+// IDLE edge the model cannot place, and the old bank is then given as
+// DRAINING up to the latest edge the drain can end at.
+static int bank_states(int64_t edge, int *active, int state[2]) {
+  int     index;
+  int64_t first, last;
+
+  swap_resolve(edge);
+  for (index = model.swap_count - 1; index >= 0; index--) {
+    if (model.swaps[index].edge + SWAP_DELAY <= edge) {
+      break;
+    }
+  }
+  if (index < 0) {
+    *active  = bank_before(0);
+    state[*active]  = BANK_ACTIVE;
+    state[!*active] = BANK_STANDBY;
+    return 1;
+  }
+  *active = model.swaps[index].bank;
+  state[*active] = BANK_ACTIVE;
+  drain_bounds(&model.swaps[index], &first, &last);
+  state[!*active] = edge >= last ? BANK_STANDBY : BANK_DRAINING;
+  return edge < first || edge >= last;
+}
+
+// BANK_DRAINED as seen at `edge`: 1 set, 0 clear, -1 unknown
+static int drained_cause(int64_t edge) {
+  int result = 0;
+  int index;
+
+  swap_resolve(edge);
+  for (index = 0; index < model.swap_count; index++) {
+    int64_t first, last;
+    drain_bounds(&model.swaps[index], &first, &last);
+    if (last <= edge && first >= model.drained_clear) {
+      return 1;
+    }
+    if (first <= edge && last >= model.drained_clear) {
+      result = -1;
+    }
+  }
+  return result;
+}
+
+// ============================================================================
+// Idle
+// ============================================================================
+static void idle_push(int64_t *list, int *count, int64_t edge) {
+  if (*count && list[*count - 1] >= edge) {
+    return;
+  }
+  if (*count == IDLE_HISTORY) {
+    memmove(&list[0], &list[1], sizeof(int64_t) * (IDLE_HISTORY - 1));
+    (*count)--;
+  }
+  list[(*count)++] = edge;
+}
+
+// IDLE is known set at `edge` when it was seen set at an edge y <= edge and
+// no write since y could have cleared it
+static int idle_known_at(int64_t edge) {
+  int64_t seen = CMM_NEVER;
+  int     index;
+
+  for (index = model.idle_seen_count - 1; index >= 0; index--) {
+    if (model.idle_seen[index] <= edge) {
+      seen = model.idle_seen[index];
+      break;
+    }
+  }
+  if (seen == CMM_NEVER) {
+    return 0;
+  }
+  for (index = 0; index < model.idle_break_count; index++) {
+    if (model.idle_breaks[index] >= seen && model.idle_breaks[index] < edge) {
+      return 0;
+    }
+  }
+  return 1;
 }
 
 // ============================================================================
@@ -430,7 +714,7 @@ static void pack_record(record_t *record, const cmm_pulse_t *pulse) {
   int index;
 
   word[0] = (uint64_t)(pulse->channel & 0xF) | ((uint64_t)(record->class_id & 3) << 4) |
-            ((uint64_t)pulse->seq << 8) | ((uint64_t)((uint32_t)record->score & 0xFFFFFF) << 24) |
+            ((uint64_t)(record->bank & 1) << 6) | ((uint64_t)pulse->seq << 8) | ((uint64_t)((uint32_t)record->score & 0xFFFFFF) << 24) |
             ((uint64_t)(pulse->stamp & 0x1FFF) << 48);
   word[1] = (uint64_t)(pulse->fraction & 0xF) | ((pulse->time_base & CMM_TS_MASK) << 4);
   word[2] = ((uint64_t)pulse->features[0] & mask21) | (((uint64_t)pulse->features[1] & mask21) << 21) |
@@ -445,23 +729,34 @@ static void pack_record(record_t *record, const cmm_pulse_t *pulse) {
   }
 }
 
-static void issue(const cmm_pulse_t *pulse, int64_t edge) {
+// Busy edges of one issued pulse from busy_from on
+static uint64_t span_busy(const issue_span_t *span) {
+  int64_t first = span->edge > model.busy_from ? span->edge : model.busy_from;
+  int64_t last  = span->edge + span->trees - 1;
+  return last >= first ? (uint64_t)(last - first + 1) : 0;
+}
+
+// Returns the pulse's tree count, the edges it occupies the engine
+static int issue(const cmm_pulse_t *pulse, int64_t edge) {
   record_t record;
   int      features[CMM_FEATURES];
   int64_t  distance;
   int      index;
+  int      trees;
 
   for (index = 0; index < CMM_FEATURES; index++) {
     features[index] = pulse->features[index];
   }
   memset(&record, 0, sizeof(record));
+  record.bank     = bank_of(pulse->port_edge);
+  trees           = bank_trees(record.bank);
   record.channel  = pulse->channel;
   record.slot     = pulse->slot_edge;
   record.hold     = pulse->hold_edge;
   record.issue    = edge;
-  record.decide   = edge + tree_count() - 1 + CMM_ENGINE_DEPTH;
-  record.score    = tree_score(features);
-  record.class_id = classify(features, record.score, pulse->channel);
+  record.decide   = edge + trees - 1 + CMM_ENGINE_DEPTH;
+  record.score    = tree_score(features, record.bank);
+  record.class_id = classify(features, record.score, pulse->channel, record.bank);
   record.energy   = pulse->features[6];
 
   // Release on the 13-bit counter, so a late decision is judged modulo 8192
@@ -481,8 +776,22 @@ static void issue(const cmm_pulse_t *pulse, int64_t edge) {
     strobe.channel  = record.channel;
     strobe.class_id = record.class_id;
     heap_push(&model.strobes, &strobe);
+    if (record.release > model.last_release) {
+      model.last_release = record.release;
+    }
   }
   model.last_decide = record.decide;
+
+  // Engine occupancy
+  if (model.span_count == ISSUE_HISTORY) {
+    memmove(&model.spans[0], &model.spans[1], sizeof(issue_span_t) * (ISSUE_HISTORY - 1));
+    model.span_count--;
+  }
+  model.spans[model.span_count].edge  = edge;
+  model.spans[model.span_count].trees = trees;
+  model.busy_edges += span_busy(&model.spans[model.span_count]);
+  model.span_count++;
+  return trees;
 }
 
 void cmm_engine_hold(const cmm_pulse_t *pulse) {
@@ -534,9 +843,8 @@ static void schedule(int64_t horizon) {
       cmm_pulse_t    pulse = chan->held[chan->held_head];
       chan->held_head = (chan->held_head + 1) % CMM_HELD_DEPTH;
       chan->held_count--;
-      issue(&pulse, edge);
+      model.engine_free = edge + issue(&pulse, edge);
     }
-    model.engine_free  = edge + tree_count();
     model.last_channel = chosen;
   }
 }
@@ -582,7 +890,7 @@ static void route(int64_t edge) {
     if (sinks & 2) {
       wave_request(record, (int)((model.chan_sinks[record->channel] >> 16) & 0xFF) + 1);
     }
-    if (sinks & 4) {
+    if ((sinks & 4) && record->bank == (int)model.hist_bank) {
       if (record->decide < model.clear_until) {
         model.hist_drops++;
       } else {
@@ -618,8 +926,16 @@ void cm_model_reset(void) {
   }
 
   model.latency         = 1024;
-  model.model           = 1;
+  model.tree_max        = 1;
+  model.bank[0].trees   = 1;
+  model.bank[1].trees   = 1;
   model.sync_write_edge = -1;
+  model.arm_from        = CMM_NEVER;
+  model.arm_until       = -1;
+  model.drained_clear   = -1;
+  model.run_on          = CMM_NEVER;
+  model.run_off         = CMM_NEVER;
+  model.last_release    = -1;
   for (ch = 0; ch < CMM_CHANNELS; ch++) {
     model.chan_reg[ch][CH_CTRL / 4]    = 0x00000240;
     model.chan_reg[ch][CH_SAT / 4]     = 0x3FFF0000;
@@ -661,6 +977,73 @@ static int refuse_busy(void) {
   return 1;
 }
 
+// While not idle the model page reaches only a STANDBY bank with no swap armed
+static int page_writable(int64_t edge, int idle) {
+  int active;
+  int state[2];
+
+  if (idle) {
+    return 1;
+  }
+  if (arm_reads(edge)) {
+    return 0;
+  }
+  bank_states(edge, &active, state);
+  return state[model.bank_sel & 1] == BANK_STANDBY;
+}
+
+static int page_readable(int64_t edge, int idle) {
+  int active;
+  int state[2];
+
+  if (idle) {
+    return 1;
+  }
+  bank_states(edge, &active, state);
+  return state[model.bank_sel & 1] == BANK_STANDBY;
+}
+
+static void busy_clear(int64_t edge) {
+  int index;
+
+  model.busy_from  = edge + 1;
+  model.busy_edges = 0;
+  for (index = 0; index < model.span_count; index++) {
+    model.busy_edges += span_busy(&model.spans[index]);
+  }
+}
+
+static int write_swap_ctrl(uint32_t data, int strb, int64_t edge) {
+  int      armed = arm_reads(edge);
+  uint32_t value = merge((uint32_t)armed, data, strb) & 1;
+  int      active;
+  int      state[2];
+
+  if (value == (uint32_t)armed) {
+    return 0;
+  }
+  if (value) {
+    bank_states(edge, &active, state);
+    if (state[!active] != BANK_STANDBY) {
+      return refuse_busy();
+    }
+    model.armed       = 1;
+    model.arm_from    = edge + 1;
+    model.arm_until   = CMM_NEVER;
+    model.arm_checked = edge;
+    model.swap_time   = (((uint64_t)model.swap_hi << 32) | model.swap_lo) & CMM_TS_MASK;
+    return 0;
+  }
+
+  // A disarm is too late once the swap edge is at or before the next edge
+  swap_resolve(edge + 1);
+  if (model.armed) {
+    model.armed     = 0;
+    model.arm_until = edge + 1;
+  }
+  return 0;
+}
+
 static int write_global(int offset, uint32_t data, int strb, int64_t edge, int idle) {
   uint32_t value;
 
@@ -673,9 +1056,13 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
         }
         if (!model.ctrl) {
           cmm_front_run_start(edge);
+          model.run_on  = edge;
+          model.run_off = CMM_NEVER;
         }
+        idle_push(model.idle_breaks, &model.idle_break_count, edge);
       } else if (model.ctrl) {
         cmm_front_run_stop(edge);
+        model.run_off = edge;
       }
       model.ctrl = value;
       return 0;
@@ -693,23 +1080,63 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_MODEL:
-      if (!idle) {
+      if (!page_writable(edge, idle)) {
         return refuse_busy();
       }
-      value = merge(model.model, data, strb) & 0x7F;
+      value = merge(model.bank[model.bank_sel].trees, data, strb) & 0x7F;
       if (value < 1 || value > CMM_TREES) {
         return 1;
       }
-      model.model = value;
-      update_dead_times();
+      if (value > model.tree_max) {
+        return refuse_busy();
+      }
+      model.bank[model.bank_sel].trees = value;
       return 0;
 
     case REG_BASE_SCORE:
+      if (!page_writable(edge, idle)) {
+        return refuse_busy();
+      }
+      model.bank[model.bank_sel].base_score =
+          merge(model.bank[model.bank_sel].base_score, data, strb) & 0xFFFF;
+      return 0;
+
+    case REG_TREE_MAX:
       if (!idle) {
         return refuse_busy();
       }
-      model.base_score = merge(model.base_score, data, strb) & 0xFFFF;
+      value = merge(model.tree_max, data, strb) & 0x7F;
+      if (value < 1 || value > CMM_TREES) {
+        return 1;
+      }
+      if (value < model.bank[0].trees || value < model.bank[1].trees) {
+        return refuse_busy();
+      }
+      model.tree_max = value;
+      update_dead_times();
       return 0;
+
+    case REG_BANK_SEL:
+      model.bank_sel = merge(model.bank_sel, data, strb) & 1;
+      return 0;
+
+    case REG_SWAP_CTRL:
+      return write_swap_ctrl(data, strb, edge);
+
+    case REG_SWAP_LO:
+    case REG_SWAP_HI:
+      if (arm_reads(edge)) {
+        return refuse_busy();
+      }
+      if (offset == REG_SWAP_LO) {
+        model.swap_lo = merge(model.swap_lo, data, strb);
+      } else {
+        model.swap_hi = merge(model.swap_hi, data, strb) & 0xFFFF;
+      }
+      return 0;
+
+    case REG_BANK_STATUS:
+      return 1;
 
     case REG_SYNC_LO:
     case REG_SYNC_HI:
@@ -726,6 +1153,9 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
 
     case REG_IRQ_STATUS:
       model.irq_status &= ~merge(0, data, strb);
+      if (merge(0, data, strb) & IRQ_BANK_DRAINED) {
+        model.drained_clear = edge;
+      }
       return 0;
 
     case REG_IRQ_ENABLE:
@@ -734,6 +1164,9 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
 
     case REG_ENGINE_BUSY:
     case REG_ENGINE_CYCLES:
+      busy_clear(edge);
+      return 0;
+
     case REG_WAIT_MAX:
     case REG_FAB_DROP_EVENT:
     case REG_FAB_DROP_HIST:
@@ -755,10 +1188,13 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_HIST_CTRL:
-      if (merge(0, data, strb) & 1) {
-        route(edge);
+      route(edge);
+      value = merge(model.hist_bank << 4, data, strb);
+      model.hist_bank = (value >> 4) & 1;
+      if (value & 1) {
         memset(model.hist, 0, sizeof(model.hist));
         model.clear_until = edge + 1 + CMM_CLEAR_CYCLES;
+        idle_push(model.idle_breaks, &model.idle_break_count, edge);
       }
       return 0;
 
@@ -884,6 +1320,14 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
       cmm_front.chan[ch].underruns = 0;
       return 0;
 
+    case CH_SCORE_THRESHOLD:
+      if (!page_writable(edge, idle)) {
+        return refuse_busy();
+      }
+      model.bank[model.bank_sel].threshold[ch] =
+          merge(model.bank[model.bank_sel].threshold[ch], data, strb) & 0xFFFFFF;
+      return 0;
+
     default:
       break;
   }
@@ -901,36 +1345,40 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
   return 0;
 }
 
-static int write_model_window(int offset, uint32_t data, int strb, int idle) {
-  int tree = offset >> 9;
-  int word = offset & 0x1FF;
+static int write_model_window(int offset, uint32_t data, int strb, int64_t edge, int idle) {
+  bank_t *bank = &model.bank[model.bank_sel & 1];
+  int     tree = offset >> 9;
+  int     word = offset & 0x1FF;
 
   if (word >= 4 * CMM_NODES && (word < 0x100 || word >= 0x100 + 4 * CMM_LEAF_PAIRS)) {
     return 1;
   }
-  if (!idle) {
+  if (!page_writable(edge, idle)) {
     return refuse_busy();
   }
   if ((strb & 0xF) != 0xF) {
     return 1;
   }
   if (word < 0x100) {
-    model.node[tree][word >> 2]       = data & 0x1FFFFFF;
-    model.node_known[tree][word >> 2] = 1;
+    bank->node[tree][word >> 2]       = data & 0x1FFFFFF;
+    bank->node_known[tree][word >> 2] = 1;
   } else {
-    model.leaf[tree][(word - 0x100) >> 2]       = data;
-    model.leaf_known[tree][(word - 0x100) >> 2] = 1;
+    bank->leaf[tree][(word - 0x100) >> 2]       = data;
+    bank->leaf_known[tree][(word - 0x100) >> 2] = 1;
   }
   return 0;
 }
 
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle) {
   addr &= 0xFFFF;
+  if (idle) {
+    idle_push(model.idle_seen, &model.idle_seen_count, edge);
+  }
   if (addr & 3) {
     return 1;
   }
   if (addr >= 0x8000) {
-    return write_model_window(addr - 0x8000, data, strb, idle);
+    return write_model_window(addr - 0x8000, data, strb, edge, idle);
   }
   if (addr >= 0x4000) {
     return 1;
@@ -969,7 +1417,7 @@ static int mapped(int addr) {
   if (addr >= 0x0100 && addr < 0x0180) {
     return (addr & 0x3F) <= RING_DROPS;
   }
-  return addr <= REG_HIST_DROPS;
+  return addr <= REG_BANK_STATUS;
 }
 
 int cm_model_apb_read_error(int addr, int idle) {
@@ -977,18 +1425,56 @@ int cm_model_apb_read_error(int addr, int idle) {
   if (!mapped(addr)) {
     return 1;
   }
-  return addr >= 0x8000 && !idle;
+  return addr >= 0x8000 && !page_readable(model.edge + 1, idle);
+}
+
+// Registers that change with the swap pipeline, as seen at `edge`
+static uint32_t swap_register(int offset, int64_t edge, int *known) {
+  int      active;
+  int      state[2];
+  uint32_t value = 0;
+
+  *known = 1;
+  if (offset == REG_SWAP_CTRL) {
+    return (uint32_t)arm_reads(edge);
+  }
+  *known = bank_states(edge, &active, state);
+  value  = (uint32_t)active | ((uint32_t)state[0] << 4) | ((uint32_t)state[1] << 6);
+  return value;
+}
+
+// The value is known when it is the same at every edge a transfer ending at
+// the next edge can sample
+#define READ_SPAN 8
+
+static int swap_register_read(int offset, uint32_t *data) {
+  int64_t edge;
+  int     known = 1;
+
+  *data = swap_register(offset, model.edge + 1, &known);
+  for (edge = model.edge + 1 - READ_SPAN; edge <= model.edge && known; edge++) {
+    int      each;
+    uint32_t value = swap_register(offset, edge, &each);
+    known = each && value == *data;
+  }
+  return known;
 }
 
 static int read_global(int offset, uint32_t *data) {
   switch (offset) {
     case REG_ID:            *data = 0x43505344; return 1;
-    case REG_VERSION:       *data = 0x00010000; return 1;
+    case REG_VERSION:       *data = 0x00020000; return 1;
     case REG_CTRL:          *data = model.ctrl; return 1;
     case REG_LATENCY:       *data = model.latency; return 1;
     case REG_LATENCY_MIN:   *data = (uint32_t)latency_min(); return 1;
-    case REG_MODEL:         *data = model.model; return 1;
-    case REG_BASE_SCORE:    *data = model.base_score; return 1;
+    case REG_MODEL:         *data = model.bank[model.bank_sel].trees; return 1;
+    case REG_BASE_SCORE:    *data = model.bank[model.bank_sel].base_score; return 1;
+    case REG_TREE_MAX:      *data = model.tree_max; return 1;
+    case REG_BANK_SEL:      *data = model.bank_sel; return 1;
+    case REG_SWAP_LO:       *data = model.swap_lo; return 1;
+    case REG_SWAP_HI:       *data = model.swap_hi; return 1;
+    case REG_SWAP_CTRL:
+    case REG_BANK_STATUS:   return swap_register_read(offset, data);
     case REG_SYNC_LO:       *data = model.sync_lo; return 1;
     case REG_SYNC_HI:       *data = model.sync_hi; return 1;
     case REG_IRQ_ENABLE:    *data = model.irq_enable; return 1;
@@ -1020,6 +1506,9 @@ static int read_channel(int ch, int offset, uint32_t *data) {
     case CH_LOSSES:        *data = chan->losses; return 1;
     case CH_OVERRUNS:      *data = chan->overruns; return 1;
     case CH_UNDERRUNS:     *data = chan->underruns; return 1;
+    case CH_SCORE_THRESHOLD:
+      *data = model.bank[model.bank_sel].threshold[ch];
+      return 1;
     default:               *data = model.chan_reg[ch][offset / 4]; return 1;
   }
 }
@@ -1031,14 +1520,15 @@ int cm_model_apb_read(int addr, uint32_t *data) {
     return 0;
   }
   if (addr >= 0x8000) {
-    int tree = (addr - 0x8000) >> 9;
-    int word = (addr - 0x8000) & 0x1FF;
+    const bank_t *bank = &model.bank[model.bank_sel & 1];
+    int           tree = (addr - 0x8000) >> 9;
+    int           word = (addr - 0x8000) & 0x1FF;
     if (word < 0x100) {
-      *data = model.node[tree][word >> 2];
-      return model.node_known[tree][word >> 2];
+      *data = bank->node[tree][word >> 2];
+      return bank->node_known[tree][word >> 2];
     }
-    *data = model.leaf[tree][(word - 0x100) >> 2];
-    return model.leaf_known[tree][(word - 0x100) >> 2];
+    *data = bank->leaf[tree][(word - 0x100) >> 2];
+    return bank->leaf_known[tree][(word - 0x100) >> 2];
   }
   if (addr >= 0x4000) {
     *data = model.hist[(addr - 0x4000) >> 2];
@@ -1086,12 +1576,13 @@ void cm_model_advance(int64_t edge) {
 // ============================================================================
 int cm_model_next_strobe(int *ch, int *class_id, int64_t *edge) {
   const strobe_t *top;
+  int             shortest = bank_trees(0) < bank_trees(1) ? bank_trees(0) : bank_trees(1);
 
   if (!model.strobes.count) {
     return 0;
   }
   top = &model.strobes.items[0];
-  if (top->edge > model.horizon + tree_count() - 1 + CMM_ENGINE_DEPTH + CMM_RELEASE_SETUP) {
+  if (top->edge > model.horizon + shortest - 1 + CMM_ENGINE_DEPTH + CMM_RELEASE_SETUP) {
     return 0;
   }
   *ch       = top->channel;
@@ -1154,14 +1645,79 @@ uint32_t cm_model_counter(int ch, int which) {
 // ============================================================================
 // Tree evaluation
 // ============================================================================
-int cm_model_eval(const int *features, int ch, int *score) {
-  int32_t value = tree_score(features);
+int cm_model_eval_bank(const int *features, int ch, int bank, int *score) {
+  int32_t value = tree_score(features, bank & 1);
 
   if (ch < 0 || ch >= CMM_CHANNELS) {
     ch = 0;
   }
   *score = value;
-  return classify(features, value, ch);
+  return classify(features, value, ch, bank & 1);
+}
+
+int cm_model_eval(const int *features, int ch, int *score) {
+  return cm_model_eval_bank(features, ch, cm_model_active_bank(), score);
+}
+
+// ============================================================================
+// Model banks
+// ============================================================================
+int cm_model_active_bank(void) {
+  return bank_of(model.edge + 1);
+}
+
+int cm_model_pulse_bank(int64_t port_edge) {
+  return bank_of(port_edge);
+}
+
+int cm_model_swap_count(void) {
+  swap_resolve(model.edge + 1);
+  return model.swaps_dropped + model.swap_count;
+}
+
+int64_t cm_model_swap_edge(int index) {
+  int kept = index - model.swaps_dropped;
+
+  swap_resolve(model.edge + 1);
+  return kept >= 0 && kept < model.swap_count ? model.swaps[kept].edge : -1;
+}
+
+int cm_model_swap_read(int addr, int64_t first, int64_t last, uint32_t *data) {
+  int64_t edge;
+  int     known = 1;
+
+  addr &= 0xFFFF;
+  if (addr != REG_SWAP_CTRL && addr != REG_BANK_STATUS) {
+    *data = 0;
+    return 0;
+  }
+  *data = swap_register(addr, last, &known);
+  for (edge = first; edge < last && known; edge++) {
+    int      each;
+    uint32_t value = swap_register(addr, edge, &each);
+    known = each && value == *data;
+  }
+  return known;
+}
+
+int cm_model_drained(int64_t first, int64_t last) {
+  int     result = drained_cause(last);
+  int64_t edge;
+
+  for (edge = first; edge < last && result >= 0; edge++) {
+    if (drained_cause(edge) != result) {
+      result = -1;
+    }
+  }
+  return result;
+}
+
+void cm_model_idle(int64_t edge) {
+  idle_push(model.idle_seen, &model.idle_seen_count, edge);
+}
+
+uint32_t cm_model_engine_busy(void) {
+  return (uint32_t)model.busy_edges;
 }
 
 void cm_model_ratio_log(const char *path) {

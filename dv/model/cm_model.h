@@ -30,7 +30,8 @@ void cm_model_reset(void);
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle);
 
 // An APB read. Returns 1 when the model knows the value exactly (it is then in
-// *data), 0 when the value depends on timing the model does not track.
+// *data), 0 when the value depends on timing the model does not track. Model
+// page registers and the model window read the bank named by BANK_SEL.SEL.
 int cm_model_apb_read(int addr, uint32_t *data);
 
 // Expected PSLVERR of an APB read (unmapped address, or the model
@@ -98,6 +99,11 @@ uint32_t cm_model_wave_count(int which);
 // of its record and the slot edge of its first sample g.
 void cm_model_wave_times(int64_t *decide, int64_t *gate);
 
+// ENGINE_BUSY expected once the engine is quiet: edges with a tree issued
+// since the last write to ENGINE_BUSY or ENGINE_CYCLES, each pulse counting
+// the T_b of its bank.
+uint32_t cm_model_engine_busy(void);
+
 // The testbench tells the model that a ring is DRAINING, from responses it
 // holds back itself, because a RING_CTRL.ENABLE = 1 write is then refused.
 void cm_model_ring_draining(int ring, int draining);
@@ -106,13 +112,47 @@ void cm_model_ring_draining(int ring, int draining);
 // Tree evaluation
 // ============================================================================
 
-// Score and class of one feature vector on the loaded model for channel
-// `ch`, with flags taken from features[7]. Returns the class.
+// Score and class of one feature vector on model bank `bank` (0 or 1) for
+// channel `ch`, with flags taken from features[7]: the bank's T_b trees, its
+// base score and its threshold for the channel. Returns the class.
+int cm_model_eval_bank(const int *features, int ch, int bank, int *score);
+
+// As cm_model_eval_bank on the active bank, which is bank 0 unless a swap
+// has been made.
 int cm_model_eval(const int *features, int ch, int *score);
 
 // File to which every ratio-node evaluation is appended, one line each:
 // "fi k fj c result" in decimal. NULL or "" turns logging off.
 void cm_model_ratio_log(const char *path);
+
+// ============================================================================
+// Model banks
+// ============================================================================
+
+// Bank of new triggers at the next edge.
+int cm_model_active_bank(void);
+
+// Bank that classifies a pulse whose trigger sample's port edge is
+// `port_edge`. The answer is final once the model has advanced to that edge.
+int cm_model_pulse_bank(int64_t port_edge);
+
+// Swaps made so far, and the swap edge e_s of swap `index` (-1 if none).
+int     cm_model_swap_count(void);
+int64_t cm_model_swap_edge(int index);
+
+// SWAP_CTRL or BANK_STATUS as read by a transfer that can sample any edge
+// from `first` to `last`. Returns 1 when the value is the same at all of
+// them and known.
+int cm_model_swap_read(int addr, int64_t first, int64_t last, uint32_t *data);
+
+// BANK_DRAINED in IRQ_STATUS over the same kind of window: 1 set, 0 clear,
+// -1 unknown or changing.
+int cm_model_drained(int64_t first, int64_t last);
+
+// STATUS.IDLE was read as 1 at edge `edge`. The drain of a swap ends early
+// at the edge after IDLE is set, which the model learns only this way and
+// from the idle argument of cm_model_apb_write.
+void cm_model_idle(int64_t edge);
 
 #ifdef __cplusplus
 }

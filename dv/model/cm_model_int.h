@@ -65,7 +65,6 @@ typedef struct {
   int gain;
   int energy_shift;
   int energy_offset;
-  int32_t score_threshold;
   int dead_time_eff;
 } cmm_cfg_t;
 

@@ -149,7 +149,7 @@ static void case_registers(void) {
   cm_model_apb_read(0x400 + 0x18, &value);
   CHECK_EQ("CH_GATE0 reset", value, 0x08401008);
 
-  CHECK_EQ("unmapped 0x0064 refused", cm_model_apb_write(0x064, 1, 0xF, 0, 1), 1);
+  CHECK_EQ("unmapped 0x007C refused", cm_model_apb_write(0x07C, 1, 0xF, 0, 1), 1);
   CHECK_EQ("unmapped ring offset 0x20 refused", cm_model_apb_write(0x120, 1, 0xF, 0, 1), 1);
   CHECK_EQ("write to ID refused", cm_model_apb_write(0x000, 1, 0xF, 0, 1), 1);
   CHECK_EQ("MODEL T = 0 refused", cm_model_apb_write(0x018, 0, 0xF, 0, 1), 1);
@@ -176,6 +176,8 @@ static void case_latency(void) {
   uint32_t value;
 
   cm_model_reset();
+  CHECK_EQ("MODEL above TREE_MAX refused", cm_model_apb_write(0x018, 32, 0xF, 0, 1), 1);
+  cm_model_apb_write(0x064, 32, 0xF, 0, 1);
   cm_model_apb_write(0x018, 32, 0xF, 0, 1);
   cm_model_apb_write(0x400, 0x241, 0xF, 0, 1);
   cm_model_apb_read(0x014, &value);
@@ -184,7 +186,7 @@ static void case_latency(void) {
   CHECK_EQ("DT at T = 32, L = 1024", value, 256);
   CHECK_EQ("LATENCY 788 refused", cm_model_apb_write(0x010, 788, 0xF, 0, 1), 1);
   CHECK_EQ("LATENCY 789 accepted", cm_model_apb_write(0x010, 789, 0xF, 0, 1), 0);
-  cm_model_apb_write(0x018, 64, 0xF, 0, 1);
+  cm_model_apb_write(0x064, 64, 0xF, 0, 1);
   CHECK_EQ("RUN refused with L below L_min", cm_model_apb_write(0x008, 1, 0xF, 0, 1), 1);
 }
 
@@ -275,6 +277,7 @@ static void case_round_robin(void) {
     cm_model_apb_write(0x400 + 0x40 * ch, 0x241, 0xF, 0, 1);
   }
   load_root_tree(0x00400064);
+  cm_model_apb_write(0x064, 32, 0xF, 0, 1);
   cm_model_apb_write(0x018, 32, 0xF, 0, 1);
   CHECK_EQ("RUN with sixteen channels at T = 32", cm_model_apb_write(0x008, 1, 0xF, 0, 1), 0);
   run_samples(delay, 0xFFFF, 2000);

@@ -27,6 +27,17 @@ package cm_tb_pkg;
   import "DPI-C" function int unsigned cm_model_hist_bin(input int bin);
   import "DPI-C" function int unsigned cm_model_counter(input int ch, input int which);
   import "DPI-C" function int cm_model_eval(input int features[8], input int ch, output int score);
+  import "DPI-C" function int cm_model_eval_bank(
+    input int features[8], input int ch, input int bank, output int score);
+  import "DPI-C" function int unsigned cm_model_engine_busy();
+  import "DPI-C" function int cm_model_active_bank();
+  import "DPI-C" function int cm_model_pulse_bank(input longint port_edge);
+  import "DPI-C" function int cm_model_swap_count();
+  import "DPI-C" function longint cm_model_swap_edge(input int index);
+  import "DPI-C" function int cm_model_swap_read(
+    input int addr, input longint first, input longint last, output int unsigned data);
+  import "DPI-C" function int cm_model_drained(input longint first, input longint last);
+  import "DPI-C" function void cm_model_idle(input longint edge_k);
   import "DPI-C" function void cm_model_ratio_log(input string path);
 
   // ==========================================================================
@@ -83,6 +94,12 @@ package cm_tb_pkg;
   localparam int REG_HIST_SCORE     = 'h058;
   localparam int REG_HIST_ENERGY    = 'h05C;
   localparam int REG_HIST_DROPS     = 'h060;
+  localparam int REG_TREE_MAX       = 'h064;
+  localparam int REG_BANK_SEL       = 'h068;
+  localparam int REG_SWAP_CTRL      = 'h06C;
+  localparam int REG_SWAP_LO        = 'h070;
+  localparam int REG_SWAP_HI        = 'h074;
+  localparam int REG_BANK_STATUS    = 'h078;
 
   localparam int RING_EVENT         = 'h100;
   localparam int RING_WAVE          = 'h140;
@@ -134,6 +151,11 @@ package cm_tb_pkg;
   localparam int IRQ_EVENT_DROP       = 6;
   localparam int IRQ_FAB_DROP         = 10;
   localparam int IRQ_LOSS             = 12;
+  localparam int IRQ_BANK_DRAINED     = 13;
+
+  localparam int BANK_STANDBY         = 0;
+  localparam int BANK_ACTIVE          = 1;
+  localparam int BANK_DRAINING        = 2;
 
   localparam int RING_ST_ENABLED      = 0;
   localparam int RING_ST_STOPPED      = 1;
