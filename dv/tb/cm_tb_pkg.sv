@@ -156,6 +156,7 @@ package cm_tb_pkg;
   localparam int BANK_STANDBY         = 0;
   localparam int BANK_ACTIVE          = 1;
   localparam int BANK_DRAINING        = 2;
+  localparam int HIST_CTRL_BANK       = 4;
 
   localparam int RING_ST_ENABLED      = 0;
   localparam int RING_ST_STOPPED      = 1;
