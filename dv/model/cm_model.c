@@ -107,6 +107,8 @@ typedef struct {
   int      swap_count;
   int      swaps_dropped;
   int64_t  drained_clear;
+  int64_t  disarm_edge;
+  int      disarm_meeting;
 
   // STATUS.IDLE seen at these edges, and the edges of writes that end an
   // idle spell (an accepted RUN = 1 or a histogram clear)
@@ -1037,9 +1039,16 @@ static int write_swap_ctrl(uint32_t data, int strb, int64_t edge) {
 
   // A disarm is too late once the swap edge is at or before the next edge
   swap_resolve(edge + 1);
+  model.disarm_edge    = edge;
+  model.disarm_meeting = 0;
   if (model.armed) {
     model.armed     = 0;
     model.arm_until = edge + 1;
+    if (swap_search(edge + 2, edge + 2) == edge + 2) {
+      model.disarm_meeting = 4;
+    }
+  } else if (model.swap_count && model.swaps[model.swap_count - 1].edge >= edge - 1) {
+    model.disarm_meeting = (int)(model.swaps[model.swap_count - 1].edge - edge) + 2;
   }
   return 0;
 }
@@ -1710,6 +1719,37 @@ int cm_model_drained(int64_t first, int64_t last) {
     }
   }
   return result;
+}
+
+int64_t cm_model_trigger_edge(int ch) {
+  const cmm_channel_t *chan;
+
+  if (ch < 0 || ch >= CMM_CHANNELS) {
+    return -1;
+  }
+  chan = &cmm_front.chan[ch];
+  return chan->triggers ? chan->open_port : -1;
+}
+
+int cm_model_drain_end(int index, int64_t *first, int64_t *last) {
+  int kept = index - model.swaps_dropped;
+
+  swap_resolve(model.edge + 1);
+  if (kept < 0 || kept >= model.swap_count) {
+    *first = -1;
+    *last  = -1;
+    return 0;
+  }
+  drain_bounds(&model.swaps[kept], first, last);
+  if (*first != *last) {
+    return 0;
+  }
+  return *last == model.swaps[kept].edge + model.swaps[kept].latency + SWAP_DELAY ? 1 : 2;
+}
+
+int cm_model_last_disarm(int64_t *edge) {
+  *edge = model.disarm_edge;
+  return model.disarm_meeting;
 }
 
 void cm_model_idle(int64_t edge) {

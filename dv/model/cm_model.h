@@ -149,6 +149,19 @@ int cm_model_swap_read(int addr, int64_t first, int64_t last, uint32_t *data);
 // -1 unknown or changing.
 int cm_model_drained(int64_t first, int64_t last);
 
+// How the drain of swap `index` ends: 1 after L edges, 2 early at IDLE, 0
+// not known. *first and *last bound the first STANDBY edge of the old bank.
+int cm_model_drain_end(int index, int64_t *first, int64_t *last);
+
+// Last accepted disarm write (SWAP_CTRL.ARM = 0 while ARM reads 1), which
+// completed at *edge, against the swap edge e_s: 1 for e_s = edge - 1, 2 for
+// e_s = edge and 3 for e_s = edge + 1 (the swap is made), 4 for a cancelled
+// swap whose e_s would have been edge + 2, and 0 otherwise.
+int cm_model_last_disarm(int64_t *edge);
+
+// Port edge of the latest trigger on channel `ch`, -1 before the first.
+int64_t cm_model_trigger_edge(int ch);
+
 // STATUS.IDLE was read as 1 at edge `edge`. The drain of a swap ends early
 // at the edge after IDLE is set, which the model learns only this way and
 // from the idle argument of cm_model_apb_write.

@@ -433,6 +433,132 @@ static void case_trigger_states(void) {
   waveform(-1, 0, 0, NULL);
 }
 
+
+// ============================================================================
+// Model banks
+// ============================================================================
+static uint32_t swap_reg(int addr, int64_t edge) {
+  uint32_t value = 0;
+  cm_model_swap_read(addr, edge, edge, &value);
+  return value;
+}
+
+static void case_banks(void) {
+  uint32_t value;
+  int64_t  edge;
+  int64_t  first, last;
+  int      features[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int      score;
+
+  // Both pages while idle, bank 1 through BANK_SEL
+  cm_model_reset();
+  CHECK_EQ("TREE_MAX 4", cm_model_apb_write(0x064, 4, 0xF, 0, 1), 0);
+  cm_model_apb_write(0x8000, 0x00100000, 0xF, 0, 1);
+  cm_model_apb_write(0x8100, 0x00070005, 0xF, 0, 1);
+  cm_model_apb_write(0x01C, 100, 0xF, 0, 1);
+  CHECK_EQ("BANK_SEL 1", cm_model_apb_write(0x068, 1, 0xF, 0, 1), 0);
+  cm_model_apb_write(0x8000, 0x00100000, 0xF, 0, 1);
+  cm_model_apb_write(0x8100, 0xFFFF0009, 0xF, 0, 1);
+  CHECK_EQ("bank 1 MODEL 3", cm_model_apb_write(0x018, 3, 0xF, 0, 1), 0);
+  CHECK_EQ("TREE_MAX below bank 1's T_b refused", cm_model_apb_write(0x064, 2, 0xF, 0, 1), 1);
+  CHECK_EQ("bank 1 MODEL 5 above TREE_MAX refused", cm_model_apb_write(0x018, 5, 0xF, 0, 1), 1);
+  cm_model_apb_write(0x01C, 0xFFFF, 0xF, 0, 1);
+  cm_model_apb_write(0x428, 0xFFFFFF, 0xF, 0, 1);
+  cm_model_apb_read(0x018, &value);
+  CHECK_EQ("MODEL reads bank 1", value, 3);
+  cm_model_apb_write(0x068, 0, 0xF, 0, 1);
+  cm_model_apb_read(0x018, &value);
+  CHECK_EQ("MODEL reads bank 0", value, 1);
+  cm_model_apb_read(0x428, &value);
+  CHECK_EQ("threshold of bank 0", value, 0);
+  cm_model_apb_read(0x8100, &value);
+  CHECK_EQ("leaf pair of bank 0", value, 0x00070005);
+
+  // Every node branches right, so each tree adds the high leaf of pair 31
+  // (unwritten, 0) except tree 0, whose pair 0 is never reached.
+  CHECK_EQ("bank 0 eval class", cm_model_eval_bank(features, 0, 0, &score), 1);
+  CHECK_EQ("bank 0 score is its base", score, 100);
+  cm_model_eval_bank(features, 0, 1, &score);
+  CHECK_EQ("bank 1 score is its base", score, -1);
+  CHECK_EQ("bank 1 class against threshold -1", cm_model_eval_bank(features, 0, 1, &score), 1);
+
+  // Arm at edge 100 for S = 1000: swap edge 1000
+  CHECK_EQ("SWAP_LO", cm_model_apb_write(0x070, 1000, 0xF, 90, 1), 0);
+  CHECK_EQ("ARM", cm_model_apb_write(0x06C, 1, 0xF, 100, 1), 0);
+  CHECK_EQ("ARM reads 0 at the write edge", swap_reg(0x06C, 100), 0);
+  CHECK_EQ("ARM reads 1 after it", swap_reg(0x06C, 101), 1);
+  CHECK_EQ("SWAP_LO refused while armed", cm_model_apb_write(0x070, 5, 0xF, 200, 1), 1);
+  for (edge = 0; edge < 1010; edge++) {
+    cm_model_advance(edge);
+  }
+  CHECK_EQ("swap count", cm_model_swap_count(), 1);
+  CHECK_EQ("swap edge at S", cm_model_swap_edge(0), 1000);
+  CHECK_EQ("pulse at S - 1 is bank 0", cm_model_pulse_bank(999), 0);
+  CHECK_EQ("pulse at S is bank 1", cm_model_pulse_bank(1000), 1);
+  CHECK_EQ("ARM reads 1 at e_s + 2", swap_reg(0x06C, 1002), 1);
+  CHECK_EQ("ARM reads 0 at e_s + 3", swap_reg(0x06C, 1003), 0);
+  CHECK_EQ("BANK_STATUS at e_s + 2", swap_reg(0x078, 1002), 0x10);
+  CHECK_EQ("BANK_STATUS at e_s + 3, idle all along", swap_reg(0x078, 1003), 0x61);
+  CHECK_EQ("BANK_STATUS at e_s + 4, idle all along", swap_reg(0x078, 1004), 0x41);
+  CHECK_EQ("drain ended by idle", cm_model_drain_end(0, &first, &last), 2);
+  CHECK_EQ("first STANDBY edge", last, 1004);
+  CHECK_EQ("BANK_DRAINED", cm_model_drained(1004, 1004), 1);
+
+  // A disarm whose next edge is the swap edge is too late
+  cm_model_apb_write(0x070, 2000, 0xF, 1100, 1);
+  cm_model_apb_write(0x06C, 1, 0xF, 1200, 1);
+  CHECK_EQ("disarm at e_s - 1 accepted", cm_model_apb_write(0x06C, 0, 0xF, 1999, 1), 0);
+  CHECK_EQ("disarm at e_s - 1 is too late", cm_model_last_disarm(&edge), 3);
+  CHECK_EQ("swap made", cm_model_swap_count(), 2);
+  CHECK_EQ("pulse at 2000 is bank 0 again", cm_model_pulse_bank(2000), 0);
+
+  // A disarm two edges ahead cancels
+  cm_model_apb_write(0x070, 3000, 0xF, 2100, 1);
+  cm_model_apb_write(0x06C, 1, 0xF, 2200, 1);
+  CHECK_EQ("disarm at e_s - 2 accepted", cm_model_apb_write(0x06C, 0, 0xF, 2998, 1), 0);
+  CHECK_EQ("disarm at e_s - 2 cancels", cm_model_last_disarm(&edge), 4);
+  CHECK_EQ("ARM reads 1 at x + 1", swap_reg(0x06C, 2999), 1);
+  CHECK_EQ("ARM reads 0 at x + 2", swap_reg(0x06C, 3000), 0);
+  CHECK_EQ("no third swap", cm_model_swap_count(), 2);
+
+  // A swap time more than 2^47 ahead is taken as passed
+  cm_model_apb_write(0x070, 0x00002000, 0xF, 3100, 1);
+  cm_model_apb_write(0x074, 0x8000, 0xF, 3100, 1);
+  cm_model_apb_write(0x06C, 1, 0xF, 3200, 1);
+  for (edge = 1010; edge < 3300; edge++) {
+    cm_model_advance(edge);
+  }
+  CHECK_EQ("passed swap time swaps at x + 1", cm_model_swap_edge(2), 3201);
+
+  // While running: the active bank's page is refused, and ARM is refused
+  // while the old bank drains
+  cm_model_reset();
+  cm_model_apb_write(0x400, 0x241, 0xF, 0, 1);
+  CHECK_EQ("RUN", cm_model_apb_write(0x008, 1, 0xF, 10, 1), 0);
+  CHECK_EQ("bank 0 page refused while running", cm_model_apb_write(0x01C, 1, 0xF, 20, 0), 1);
+  cm_model_apb_write(0x068, 1, 0xF, 30, 0);
+  CHECK_EQ("standby bank 1 page accepted", cm_model_apb_write(0x01C, 1, 0xF, 40, 0), 0);
+  CHECK_EQ("standby bank 1 window read allowed", cm_model_apb_read_error(0x8000, 0), 0);
+  cm_model_apb_write(0x070, 500, 0xF, 50, 0);
+  cm_model_apb_write(0x06C, 1, 0xF, 60, 0);
+  CHECK_EQ("bank 1 page refused while armed", cm_model_apb_write(0x01C, 2, 0xF, 70, 0), 1);
+  for (edge = 0; edge < 600; edge++) {
+    cm_model_advance(edge);
+  }
+  CHECK_EQ("BANK_STATUS while draining", swap_reg(0x078, 600), 0x61);
+  CHECK_EQ("ARM refused while bank 0 drains", cm_model_apb_write(0x06C, 1, 0xF, 610, 0), 1);
+  cm_model_apb_write(0x068, 0, 0xF, 620, 0);
+  CHECK_EQ("draining bank 0 window read refused", cm_model_apb_read_error(0x8000, 0), 1);
+  for (; edge < 1600; edge++) {
+    cm_model_advance(edge);
+  }
+  CHECK_EQ("running drain ends after L edges", cm_model_drain_end(0, &first, &last), 1);
+  CHECK_EQ("first STANDBY edge e_s + L + 3", last, 500 + 1024 + 3);
+  CHECK_EQ("BANK_STATUS after the drain", swap_reg(0x078, 1527), 0x41);
+  CHECK_EQ("BANK_DRAINED after the drain", cm_model_drained(1527, 1527), 1);
+  CHECK_EQ("BANK_DRAINED not before", cm_model_drained(1526, 1526), 0);
+}
+
 int main(void) {
   case_registers();
   case_latency();
@@ -441,6 +567,7 @@ int main(void) {
   case_round_robin();
   case_sync();
   case_trigger_states();
+  case_banks();
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }
