@@ -149,10 +149,15 @@ typedef struct {
   queue_t  records;
   queue_t  events;
   queue_t  routing;
+  queue_t  records_seen;
   heap_t   strobes;
 
-  // Histogram
+  // Histogram, and the hits of records that met a HIST_CTRL.BANK write at
+  // one edge, which are binned with either filter
   uint32_t hist[CMM_HIST_BINS];
+  uint8_t  hist_minus[CMM_HIST_BINS];
+  uint8_t  hist_plus[CMM_HIST_BINS];
+  int64_t  filter_edge;
   int64_t  clear_until;
 } model_t;
 
@@ -902,7 +907,36 @@ static void route(int64_t edge) {
         }
       }
     }
+    queue_push(&model.records_seen, record);
+    while (model.records_seen.count > 64) {
+      queue_pop(&model.records_seen);
+    }
     queue_pop(&model.routing);
+  }
+}
+
+// Records decided at the edge of a filter write are binned with the old or
+// the new filter, so their hits are noted as possible either way
+static void filter_race(int64_t edge, uint32_t bank) {
+  size_t index;
+
+  memset(model.hist_minus, 0, sizeof(model.hist_minus));
+  memset(model.hist_plus, 0, sizeof(model.hist_plus));
+  model.filter_edge = edge;
+  for (index = 0; index < model.records_seen.count; index++) {
+    const record_t *record =
+        &model.records_seen.items[(model.records_seen.head + index) % model.records_seen.capacity];
+    int sinks = (model.chan_sinks[record->channel] >> (3 * record->class_id)) & 7;
+    int bin;
+    if (record->decide != edge || !(sinks & 4) || record->decide < model.clear_until) {
+      continue;
+    }
+    bin = hist_index(record->score, record->energy);
+    if (record->bank == (int)model.hist_bank && model.hist_minus[bin] < 255) {
+      model.hist_minus[bin]++;
+    } else if (record->bank == (int)bank && model.hist_plus[bin] < 255) {
+      model.hist_plus[bin]++;
+    }
   }
 }
 
@@ -919,6 +953,7 @@ void cm_model_reset(void) {
   queue_free(&model.records);
   queue_free(&model.events);
   queue_free(&model.routing);
+  queue_free(&model.records_seen);
   free(model.strobes.items);
   memset(&model, 0, sizeof(model));
   cmm_front_reset();
@@ -1199,9 +1234,14 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
     case REG_HIST_CTRL:
       route(edge);
       value = merge(model.hist_bank << 4, data, strb);
+      if (((value >> 4) & 1) != model.hist_bank) {
+        filter_race(edge, (value >> 4) & 1);
+      }
       model.hist_bank = (value >> 4) & 1;
       if (value & 1) {
         memset(model.hist, 0, sizeof(model.hist));
+        memset(model.hist_minus, 0, sizeof(model.hist_minus));
+        memset(model.hist_plus, 0, sizeof(model.hist_plus));
         model.clear_until = edge + 1 + CMM_CLEAR_CYCLES;
         idle_push(model.idle_breaks, &model.idle_break_count, edge);
       }
@@ -1633,6 +1673,17 @@ uint32_t cm_model_hist_bin(int bin) {
   return bin >= 0 && bin < CMM_HIST_BINS ? model.hist[bin] : 0;
 }
 
+int cm_model_hist_race(int bin, int *fewer, int *more) {
+  *fewer = 0;
+  *more  = 0;
+  if (bin < 0 || bin >= CMM_HIST_BINS) {
+    return 0;
+  }
+  *fewer = model.hist_minus[bin];
+  *more  = model.hist_plus[bin];
+  return *fewer + *more;
+}
+
 uint32_t cm_model_counter(int ch, int which) {
   const cmm_channel_t *chan;
 
@@ -1741,10 +1792,10 @@ int cm_model_drain_end(int index, int64_t *first, int64_t *last) {
     return 0;
   }
   drain_bounds(&model.swaps[kept], first, last);
-  if (*first != *last) {
-    return 0;
+  if (*last < model.swaps[kept].edge + model.swaps[kept].latency + SWAP_DELAY) {
+    return 2;
   }
-  return *last == model.swaps[kept].edge + model.swaps[kept].latency + SWAP_DELAY ? 1 : 2;
+  return *first == *last ? 1 : 0;
 }
 
 int cm_model_last_disarm(int64_t *edge) {

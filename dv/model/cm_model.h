@@ -79,6 +79,11 @@ int64_t cm_model_last_decide(void);
 // (assuming no histogram drop).
 uint32_t cm_model_hist_bin(int bin);
 
+// Hits of records decided at the edge of the last HIST_CTRL.BANK change,
+// which the block bins with the old or the new filter (order free): the bin
+// can hold up to *fewer hits less, or *more hits more, than the model's.
+int cm_model_hist_race(int bin, int *fewer, int *more);
+
 // Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
 // 3 underruns, 4 pulses whose CFD crossing sample is at or before the trigger
 // sample, 5 pulses whose crossing sample is after it.
