@@ -38,6 +38,11 @@ package cm_tb_pkg;
     input int addr, input longint first, input longint last, output int unsigned data);
   import "DPI-C" function int cm_model_drained(input longint first, input longint last);
   import "DPI-C" function void cm_model_idle(input longint edge_k);
+  import "DPI-C" function int cm_model_drain_end(
+    input int index, output longint first, output longint last);
+  import "DPI-C" function int cm_model_last_disarm(output longint edge_k);
+  import "DPI-C" function longint cm_model_trigger_edge(input int ch);
+  import "DPI-C" function int cm_model_hist_race(input int bin, output int fewer, output int more);
   import "DPI-C" function void cm_model_ratio_log(input string path);
 
   // ==========================================================================

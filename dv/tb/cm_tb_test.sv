@@ -51,7 +51,10 @@ module cm_tb_test
     last_read = start;
     forever begin
       read_status(status);
-      if (status[STATUS_IDLE]) break;
+      if (status[STATUS_IDLE]) begin
+        cm_model_idle(tb_edge);
+        break;
+      end
       if (cm_tb.edges_total - start > longint'(limit)) begin
         tb_error($sformatf("STATUS.IDLE not set %0d cycles after %s (STATUS 0x%08h)", limit, what,
                            status));
@@ -235,9 +238,9 @@ module cm_tb_test
     cm_tb.u_apb.read_ok(REG_WAIT_MAX, wait_max);
     cm_tb.u_apb.read_ok(REG_ENGINE_BUSY, busy);
     cm_tb.u_apb.read_ok(REG_ENGINE_CYCLES, edges);
-    bound = engine_wait_bound(tree_count);
-    $display("ENGINE %s: T %0d, %0d pulses, ENGINE_BUSY %0d, ENGINE_CYCLES %0d, utilization %0.2f%%, WAIT_MAX %0d (model %0d, bound W %0d)",
-             label, tree_count, cm_tb.u_ring.model_records, busy, edges,
+    bound = engine_wait_bound(tree_max);
+    $display("ENGINE %s: T_max %0d, %0d pulses, ENGINE_BUSY %0d, ENGINE_CYCLES %0d, utilization %0.2f%%, WAIT_MAX %0d (model %0d, bound W %0d)",
+             label, tree_max, cm_tb.u_ring.model_records, busy, edges,
              edges == 0 ? 0.0 : 100.0 * real'(busy) / real'(edges), wait_max,
              cm_tb.u_ring.wait_max, bound);
     if (wait_max > bound) tb_error($sformatf("%s: WAIT_MAX %0d above W = %0d", label, wait_max, bound));
@@ -245,9 +248,10 @@ module cm_tb_test
       tb_error($sformatf("%s: WAIT_MAX %0d, model's largest wait %0d", label, wait_max,
                          cm_tb.u_ring.wait_max));
     end
-    if (busy != tree_count * cm_tb.u_ring.model_records) begin
-      tb_error($sformatf("%s: ENGINE_BUSY %0d, expected T x pulses = %0d", label, busy,
-                         tree_count * cm_tb.u_ring.model_records));
+    // Each pulse occupies the engine for the T_b of its bank
+    if (busy != cm_model_engine_busy()) begin
+      tb_error($sformatf("%s: ENGINE_BUSY %0d, the model's trees of %0d pulses %0d", label, busy,
+                         cm_tb.u_ring.model_records, cm_model_engine_busy()));
     end
     if (edges < busy) tb_error($sformatf("%s: ENGINE_CYCLES %0d below ENGINE_BUSY", label, edges));
   endtask
@@ -739,7 +743,7 @@ module cm_tb_test
                                       'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h00010000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00020000, "VERSION");
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
@@ -760,6 +764,12 @@ module cm_tb_test
     cm_tb.u_apb.read_expect(REG_HIST_SCORE, 0, "HIST_SCORE");
     cm_tb.u_apb.read_expect(REG_HIST_ENERGY, 0, "HIST_ENERGY");
     cm_tb.u_apb.read_expect(REG_HIST_DROPS, 0, "HIST_DROPS");
+    cm_tb.u_apb.read_expect(REG_TREE_MAX, 1, "TREE_MAX");
+    cm_tb.u_apb.read_expect(REG_BANK_SEL, 0, "BANK_SEL");
+    cm_tb.u_apb.read_expect(REG_SWAP_CTRL, 0, "SWAP_CTRL");
+    cm_tb.u_apb.read_expect(REG_SWAP_LO, 0, "SWAP_LO");
+    cm_tb.u_apb.read_expect(REG_SWAP_HI, 0, "SWAP_HI");
+    cm_tb.u_apb.read_expect(REG_BANK_STATUS, 'h10, "BANK_STATUS");
     for (int ring = 0; ring < 2; ring++) begin
       for (int index = 0; index < 8; index++) begin
         cm_tb.u_apb.read_expect(RING_EVENT + 'h40 * ring + 4 * index, ring_regs[index],
@@ -775,7 +785,7 @@ module cm_tb_test
   endtask
 
   task automatic refused_accesses();
-    int unsigned unmapped[6] = '{'h0064, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
+    int unsigned unmapped[6] = '{'h007C, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
     // Unmapped reads and writes
     foreach (unmapped[index]) begin
       cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);
@@ -1293,6 +1303,7 @@ module cm_tb_test
   `include "cm_tb_test_front.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
+  `include "cm_tb_test_swap.svh"
 
   // ==========================================================================
   // Selection
@@ -1363,6 +1374,15 @@ module cm_tb_test
       "restart_mid_entry": restart_mid_entry();
       "capture_drain_budget": capture_drain_budget();
       "capture_capacity": capture_capacity();
+      "bank_swap_sustained": begin
+        cm_tb.cycle_budget = 400000 + longint'(microseconds) * 1500;
+        bank_swap_sustained(microseconds);
+      end
+      "bank_swap_boundary": begin
+        cm_tb.cycle_budget = 400000;
+        bank_swap_boundary();
+      end
+      "bank_swap_histogram": bank_swap_histogram();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
