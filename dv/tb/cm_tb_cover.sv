@@ -106,6 +106,7 @@ module cm_tb_cover
       bins fab_drop        = {IRQ_FAB_DROP};
       bins hist_drop       = {11};
       bins loss            = {IRQ_LOSS};
+      bins bank_drained    = {IRQ_BANK_DRAINED};
     }
   endgroup
 
@@ -118,6 +119,25 @@ module cm_tb_cover
     }
   endgroup
 
+  // Model bank swaps: 1 pulses of both banks in the engine, 2 a drain ended
+  // after L edges, 3 a drain ended early by STATUS.IDLE
+  covergroup cg_swap with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins both_banks_in_engine = {1};
+      bins drain_by_time        = {2};
+      bins drain_by_idle        = {3};
+    }
+  endgroup
+
+  // An accepted ARM = 0 write completing at edge x while ARM reads 1: the
+  // swap edge at x + 1 (the swap is made), or one edge later (cancelled)
+  covergroup cg_disarm with function sample (int unsigned meeting);
+    cp_meeting: coverpoint meeting {
+      bins swap_at_next_edge = {3};
+      bins swap_one_later    = {4};
+    }
+  endgroup
+
   cg_class     u_class = new;
   cg_release   u_release = new;
   cg_node      u_node = new;
@@ -127,6 +147,8 @@ module cm_tb_cover
   cg_drops     u_drops = new;
   cg_irq       u_irq = new;
   cg_timestamp u_timestamp = new;
+  cg_swap      u_swap = new;
+  cg_disarm    u_disarm = new;
 
   // ==========================================================================
   // Decision strobes
@@ -194,21 +216,77 @@ module cm_tb_cover
     counter = drop_counter(addr);
     if (counter != DROP_NONE && data != 0) u_drops.sample(counter);
     if (addr == REG_IRQ_STATUS) begin
-      for (int cause = 0; cause <= IRQ_LOSS; cause++) begin
+      for (int cause = 0; cause <= IRQ_BANK_DRAINED; cause++) begin
         if (data[cause]) u_irq.sample(cause);
       end
+      if (data[IRQ_BANK_DRAINED]) sample_drain();
+    end
+  endfunction
+
+  // The block shows a finished drain, and the model tells how it ended
+  int drains_seen;
+
+  function automatic void sample_drain();
+    longint first;
+    longint last;
+    int     count;
+    count = cm_model_swap_count();
+    if (count > drains_seen) begin
+      case (cm_model_drain_end(count - 1, first, last))
+        1: u_swap.sample(2);
+        2: u_swap.sample(3);
+        default: ;
+      endcase
+      drains_seen = count;
     end
   endfunction
 
   // A transfer completes at an edge with PSEL, PENABLE and PREADY high
   always @(posedge cm_tb.clk or negedge cm_tb.rst_n) begin
     if (cm_tb.rst_n !== 1'b1) begin
+      drains_seen = 0;
       trees     = 1;
       ring_base = '{default: 0};
       ring_size = '{default: 0};
     end else if (cm_tb.psel && cm_tb.penable && cm_tb.pready && cm_tb.pslverr === 1'b0) begin
       if (cm_tb.pwrite) sample_write(int'(cm_tb.paddr), cm_tb.pwdata);
       else sample_read(int'(cm_tb.paddr), cm_tb.prdata);
+    end
+  end
+
+  // ==========================================================================
+  // Disarm at the swap edge
+  // ==========================================================================
+  longint disarm_seen = -1;
+
+  always @(posedge cm_tb.clk) begin
+    longint disarm_edge;
+    int     meeting;
+    meeting = cm_model_last_disarm(disarm_edge);
+    if (disarm_edge != disarm_seen) begin
+      disarm_seen = disarm_edge;
+      if (meeting != 0) u_disarm.sample(meeting);
+    end
+  end
+
+  // ==========================================================================
+  // Both banks in the engine
+  // ==========================================================================
+  // Records in engine order that change bank within 28 issue edges overlap
+  // in the engine, whatever their T_b, because a decision leaves at least 28
+  // edges after its pulse's first tree.
+  int unsigned records_seen;
+
+  always @(posedge cm_tb.clk) begin
+    if (cm_tb.u_ring.records.size() < records_seen) records_seen = 0;
+    if (records_seen == 0 && cm_tb.u_ring.records.size() > 0) records_seen = 1;
+    while (records_seen < cm_tb.u_ring.records.size()) begin
+      if (cm_tb.u_ring.records[records_seen].entry[0][6] !== cm_tb.u_ring.records[records_seen-1].entry[0][6]
+          && cm_tb.u_ring.records[records_seen].edge_issue
+             - cm_tb.u_ring.records[records_seen-1].edge_issue <= 28) begin
+        u_swap.sample(1);
+      end
+      records_seen++;
     end
   end
 
