@@ -116,8 +116,9 @@ typedef struct {
   int      idle_seen_count;
   int64_t  idle_breaks[IDLE_HISTORY];
   int      idle_break_count;
-  int64_t  run_on;
-  int64_t  run_off;
+  int64_t  run_on[IDLE_HISTORY];
+  int64_t  run_off[IDLE_HISTORY];
+  int      run_count;
   int64_t  last_release;
 
   // Engine busy edges since the last ENGINE_BUSY clear
@@ -617,10 +618,10 @@ static void drain_bounds(const swap_t *swap, int64_t *first, int64_t *last) {
     }
   }
 
-  // RUN set all along the start of the drain keeps IDLE clear
-  if (model.run_on != CMM_NEVER && model.run_on + 1 <= start) {
-    int64_t run_end = model.run_off == CMM_NEVER ? model.edge + 1 : model.run_off;
-    if (run_end > busy) {
+  // RUN set at the start of the drain keeps IDLE clear until it is cleared
+  for (index = 0; index < model.run_count; index++) {
+    int64_t run_end = model.run_off[index] == CMM_NEVER ? model.edge + 1 : model.run_off[index];
+    if (model.run_on[index] + 1 <= start && run_end >= start && run_end > busy) {
       busy = run_end;
     }
   }
@@ -970,8 +971,6 @@ void cm_model_reset(void) {
   model.arm_from        = CMM_NEVER;
   model.arm_until       = -1;
   model.drained_clear   = -1;
-  model.run_on          = CMM_NEVER;
-  model.run_off         = CMM_NEVER;
   model.last_release    = -1;
   for (ch = 0; ch < CMM_CHANNELS; ch++) {
     model.chan_reg[ch][CH_CTRL / 4]    = 0x00000240;
@@ -1100,13 +1099,21 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
         }
         if (!model.ctrl) {
           cmm_front_run_start(edge);
-          model.run_on  = edge;
-          model.run_off = CMM_NEVER;
+          if (model.run_count == IDLE_HISTORY) {
+            memmove(&model.run_on[0], &model.run_on[1], sizeof(int64_t) * (IDLE_HISTORY - 1));
+            memmove(&model.run_off[0], &model.run_off[1], sizeof(int64_t) * (IDLE_HISTORY - 1));
+            model.run_count--;
+          }
+          model.run_on[model.run_count]  = edge;
+          model.run_off[model.run_count] = CMM_NEVER;
+          model.run_count++;
         }
         idle_push(model.idle_breaks, &model.idle_break_count, edge);
       } else if (model.ctrl) {
         cmm_front_run_stop(edge);
-        model.run_off = edge;
+        if (model.run_count) {
+          model.run_off[model.run_count - 1] = edge;
+        }
       }
       model.ctrl = value;
       return 0;
