@@ -1293,6 +1293,7 @@ module cm_tb_test
   `include "cm_tb_test_front.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
+  `include "cm_tb_test_bank.svh"
 
   // ==========================================================================
   // Selection
@@ -1363,6 +1364,7 @@ module cm_tb_test
       "restart_mid_entry": restart_mid_entry();
       "capture_drain_budget": capture_drain_budget();
       "capture_capacity": capture_capacity();
+      "bank_access_rules": bank_access_rules();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
