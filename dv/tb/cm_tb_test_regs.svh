@@ -105,7 +105,7 @@
   endtask
 
   task automatic irq_clear_all();
-    cm_tb.u_apb.write(REG_IRQ_STATUS, 'h1FFF);
+    cm_tb.u_apb.write(REG_IRQ_STATUS, 'h3FFF);
   endtask
 
   task automatic irq_expect(input int cause, input bit set, input string what);
@@ -122,7 +122,8 @@
   task automatic regs_global();
     int unsigned minimum;
     int unsigned value;
-    int          read_only[6] = '{REG_ID, REG_VERSION, REG_STATUS, REG_LATENCY_MIN, REG_TS_LO, REG_TS_HI};
+    int          read_only[7] = '{REG_ID, REG_VERSION, REG_STATUS, REG_LATENCY_MIN, REG_TS_LO, REG_TS_HI,
+                                  REG_BANK_STATUS};
     int          counters[8] = '{REG_ENGINE_BUSY, REG_ENGINE_CYCLES, REG_WAIT_MAX, REG_LATE_COUNT,
                                  REG_FAB_DROP_EVENT, REG_FAB_DROP_WAVE, REG_FAB_DROP_HIST,
                                  REG_HIST_DROPS};
@@ -130,7 +131,8 @@
     // Read-only registers refuse writes and keep their value
     foreach (read_only[index]) regs_write(read_only[index], 'hFFFF_FFFF, 'hF, 1'b1, 1'b1, "read-only");
     regs_check(REG_ID, 'h4350_5344, "ID after a write");
-    regs_check(REG_VERSION, 'h0001_0000, "VERSION after a write");
+    regs_check(REG_VERSION, 'h0002_0000, "VERSION after a write");
+    regs_check(REG_BANK_STATUS, 'h10, "BANK_STATUS after a write");
 
     // Counters take any write as a clear
     foreach (counters[index]) begin
@@ -144,8 +146,17 @@
     regs_write(REG_MODEL, 'h7F, 'hF, 1'b1, 1'b1, "MODEL 127");
     regs_write(REG_MODEL, 'hFFFF_FF80, 'hE, 1'b1, 1'b0, "MODEL upper bytes");
     regs_check(REG_MODEL, 1, "MODEL after an upper-byte write");
+    irq_clear_all();
+    regs_write(REG_MODEL, 2, 'hF, 1'b1, 1'b1, "MODEL above TREE_MAX");
+    irq_expect(IRQ_CFG_ERROR, 1'b1, "MODEL above TREE_MAX");
+    regs_check(REG_MODEL, 1, "MODEL after a write above TREE_MAX");
+    regs_write(REG_TREE_MAX, 64, 'hF, 1'b1, 1'b0, "TREE_MAX 64");
     regs_write(REG_MODEL, 'h80 | 64, 'hF, 1'b1, 1'b0, "MODEL 64");
     regs_check(REG_MODEL, 64, "MODEL 64");
+    irq_clear_all();
+    regs_write(REG_TREE_MAX, 63, 'hF, 1'b1, 1'b1, "TREE_MAX below T");
+    irq_expect(IRQ_CFG_ERROR, 1'b1, "TREE_MAX below T");
+    regs_check(REG_TREE_MAX, 64, "TREE_MAX after a write below T");
 
     // At T = 64 the reset LATENCY is below LATENCY_MIN, so RUN is refused
     wait_calc();
@@ -162,6 +173,7 @@
     regs_check(REG_LATENCY, 'hF00 | (minimum & 'hFF), "LATENCY high byte");
     regs_write(REG_LATENCY, 4095, 'hF, 1'b1, 1'b0, "LATENCY 4095");
     regs_write(REG_MODEL, 1, 'h1, 1'b1, 1'b0, "MODEL 1");
+    regs_write(REG_TREE_MAX, 1, 'hF, 1'b1, 1'b0, "TREE_MAX 1");
     regs_write(REG_LATENCY, 1024, 'hF, 1'b1, 1'b0, "LATENCY 1024");
     regs_check(REG_LATENCY, 1024, "LATENCY 1024");
 
@@ -186,7 +198,7 @@
       regs_check(REG_SYNC_HI, strobe_merge(hi, value, strb) & 'hFFFF, "SYNC_HI");
     end
     regs_write(REG_IRQ_ENABLE, 'hFFFF_FFFF, 'hF, 1'b1, 1'b0, "IRQ_ENABLE");
-    regs_check(REG_IRQ_ENABLE, 'h1FFF, "IRQ_ENABLE");
+    regs_check(REG_IRQ_ENABLE, 'h3FFF, "IRQ_ENABLE");
     regs_write(REG_IRQ_ENABLE, 0, 'h2, 1'b1, 1'b0, "IRQ_ENABLE byte 1");
     regs_check(REG_IRQ_ENABLE, 'h00FF, "IRQ_ENABLE byte 1");
     regs_write(REG_IRQ_ENABLE, 0, 'hF, 1'b1, 1'b0, "IRQ_ENABLE 0");
@@ -202,6 +214,104 @@
     regs_write(REG_HIST_ENERGY, 0, 'hF, 1'b1, 1'b0, "HIST_ENERGY 0");
     regs_write(REG_HIST_CTRL, 0, 'hF, 1'b1, 1'b0, "HIST_CTRL 0");
     regs_check(REG_HIST_CTRL, 0, "HIST_CTRL without a sweep");
+  endtask
+
+  // ==========================================================================
+  // Bank registers
+  // ==========================================================================
+  task automatic regs_bank_reset_values();
+    regs_check(REG_TREE_MAX, 1, "TREE_MAX reset value");
+    regs_check(REG_BANK_SEL, 0, "BANK_SEL reset value");
+    regs_check(REG_SWAP_CTRL, 0, "SWAP_CTRL reset value");
+    regs_check(REG_SWAP_LO, 0, "SWAP_LO reset value");
+    regs_check(REG_SWAP_HI, 0, "SWAP_HI reset value");
+    regs_check(REG_BANK_STATUS, 'h10, "BANK_STATUS reset value");
+  endtask
+
+  task automatic regs_banks();
+    int node;
+    int leaf;
+    int threshold;
+    node      = MODEL_WINDOW + 2 * MODEL_TREE_STRIDE + 4 * 5;
+    leaf      = MODEL_WINDOW + 2 * MODEL_TREE_STRIDE + MODEL_LEAF_OFFSET + 4 * 7;
+    threshold = ch_reg(3, CH_SCORE_THRESHOLD);
+
+    // TREE_MAX from 1 to 64, with merges
+    regs_write(REG_TREE_MAX, 0, 'hF, 1'b1, 1'b1, "TREE_MAX 0");
+    regs_write(REG_TREE_MAX, 65, 'hF, 1'b1, 1'b1, "TREE_MAX 65");
+    regs_write(REG_TREE_MAX, 'hFFFF_FF85, 'hE, 1'b1, 1'b0, "TREE_MAX upper bytes");
+    regs_check(REG_TREE_MAX, 1, "TREE_MAX after an upper-byte write");
+    regs_write(REG_TREE_MAX, 'hFFFF_FF85, 'hF, 1'b1, 1'b0, "TREE_MAX 5");
+    regs_check(REG_TREE_MAX, 5, "TREE_MAX 5");
+
+    // BANK_SEL names the page that MODEL, BASE_SCORE, thresholds and the window reach
+    regs_write(REG_BANK_SEL, 'hFFFF_FFFF, 'hF, 1'b1, 1'b0, "BANK_SEL 1");
+    regs_check(REG_BANK_SEL, 1, "BANK_SEL 1");
+    regs_write(REG_BANK_SEL, 0, 'h0, 1'b1, 1'b0, "BANK_SEL without strobes");
+    regs_check(REG_BANK_SEL, 1, "BANK_SEL without strobes");
+    regs_write(REG_MODEL, 4, 'hF, 1'b1, 1'b0, "bank 1 MODEL");
+    regs_write(REG_BASE_SCORE, 'h0000_8123, 'hF, 1'b1, 1'b0, "bank 1 BASE_SCORE");
+    regs_write(threshold, 'h00AB_CDEF, 'hF, 1'b1, 1'b0, "bank 1 threshold");
+    regs_write(node, 'h0123_4567, 'hF, 1'b1, 1'b0, "bank 1 node word");
+    regs_write(leaf, 'h89AB_CDEF, 'hF, 1'b1, 1'b0, "bank 1 leaf pair");
+    irq_clear_all();
+    regs_write(REG_TREE_MAX, 3, 'hF, 1'b1, 1'b1, "TREE_MAX below bank 1 T");
+    irq_expect(IRQ_CFG_ERROR, 1'b1, "TREE_MAX below bank 1 T");
+    regs_write(REG_BANK_SEL, 0, 'hF, 1'b1, 1'b0, "BANK_SEL 0");
+    regs_write(node, 'h0076_5432, 'hF, 1'b1, 1'b0, "bank 0 node word");
+    regs_check(REG_MODEL, 1, "bank 0 MODEL");
+    regs_check(REG_BASE_SCORE, 0, "bank 0 BASE_SCORE");
+    regs_check(threshold, 0, "bank 0 threshold");
+    regs_check(node, 'h0076_5432, "bank 0 node word");
+    regs_write(REG_BANK_SEL, 1, 'h1, 1'b1, 1'b0, "BANK_SEL 1");
+    regs_check(REG_MODEL, 4, "bank 1 MODEL");
+    regs_check(REG_BASE_SCORE, 'h8123, "bank 1 BASE_SCORE");
+    regs_check(threshold, 'h00AB_CDEF, "bank 1 threshold");
+    regs_check(node, 'h0123_4567, "bank 1 node word");
+    regs_check(leaf, 'h89AB_CDEF, "bank 1 leaf pair");
+    regs_write(REG_MODEL, 1, 'hF, 1'b1, 1'b0, "bank 1 MODEL 1");
+    regs_write(REG_BASE_SCORE, 0, 'hF, 1'b1, 1'b0, "bank 1 BASE_SCORE 0");
+    regs_write(threshold, 0, 'hF, 1'b1, 1'b0, "bank 1 threshold 0");
+    regs_write(REG_BANK_SEL, 0, 'hF, 1'b1, 1'b0, "BANK_SEL 0");
+    regs_write(REG_TREE_MAX, 1, 'hF, 1'b1, 1'b0, "TREE_MAX 1");
+
+    // Swap time, with merges
+    regs_write(REG_SWAP_LO, 'hDEAD_BEEF, 'hF, 1'b1, 1'b0, "SWAP_LO");
+    regs_check(REG_SWAP_LO, 'hDEAD_BEEF, "SWAP_LO");
+    regs_write(REG_SWAP_LO, 0, 'h6, 1'b1, 1'b0, "SWAP_LO middle bytes");
+    regs_check(REG_SWAP_LO, 'hDE00_00EF, "SWAP_LO middle bytes");
+    regs_write(REG_SWAP_HI, 'hFFFF_FFFF, 'hF, 1'b1, 1'b0, "SWAP_HI");
+    regs_check(REG_SWAP_HI, 'hFFFF, "SWAP_HI");
+
+    // Armed 2^46 cycles ahead: S held, pages still writable while idle
+    regs_write(REG_SWAP_LO, 0, 'hF, 1'b1, 1'b0, "SWAP_LO 0");
+    regs_write(REG_SWAP_HI, 'h4000, 'hF, 1'b1, 1'b0, "SWAP_HI 2^46");
+    regs_write(REG_SWAP_CTRL, 'hFFFF_FFFF, 'hF, 1'b1, 1'b0, "ARM");
+    regs_check(REG_SWAP_CTRL, 1, "ARM");
+    irq_clear_all();
+    regs_write(REG_SWAP_LO, 5, 'hF, 1'b1, 1'b1, "SWAP_LO while armed");
+    irq_expect(IRQ_CFG_ERROR, 1'b1, "SWAP_LO while armed");
+    irq_clear_all();
+    regs_write(REG_SWAP_HI, 5, 'h1, 1'b1, 1'b1, "SWAP_HI while armed");
+    irq_expect(IRQ_CFG_ERROR, 1'b1, "SWAP_HI while armed");
+    regs_check(REG_SWAP_LO, 0, "SWAP_LO kept while armed");
+    regs_check(REG_SWAP_HI, 'h4000, "SWAP_HI kept while armed");
+    regs_write(REG_BANK_SEL, 1, 'hF, 1'b1, 1'b0, "BANK_SEL 1 while armed");
+    regs_write(REG_BASE_SCORE, 7, 'hF, 1'b1, 1'b0, "bank 1 BASE_SCORE while idle and armed");
+    regs_check(REG_BASE_SCORE, 7, "bank 1 BASE_SCORE while idle and armed");
+    regs_write(REG_BASE_SCORE, 0, 'hF, 1'b1, 1'b0, "bank 1 BASE_SCORE 0");
+    regs_write(REG_BANK_SEL, 0, 'hF, 1'b1, 1'b0, "BANK_SEL 0");
+    regs_check(REG_BANK_STATUS, 'h10, "BANK_STATUS while armed");
+    regs_write(REG_SWAP_CTRL, 0, 'hF, 1'b1, 1'b0, "disarm");
+    regs_check(REG_SWAP_CTRL, 0, "disarm");
+    regs_write(REG_SWAP_HI, 0, 'hF, 1'b1, 1'b0, "SWAP_HI 0");
+    regs_check(REG_BANK_STATUS, 'h10, "BANK_STATUS after a disarm");
+
+    // Histogram bank filter beside CLEAR
+    regs_write(REG_HIST_CTRL, 'hFFFF_FFFE, 'hF, 1'b1, 1'b0, "HIST_CTRL BANK");
+    regs_check(REG_HIST_CTRL, 'h10, "HIST_CTRL BANK");
+    regs_write(REG_HIST_CTRL, 0, 'hF, 1'b1, 1'b0, "HIST_CTRL 0");
+    regs_check(REG_HIST_CTRL, 0, "HIST_CTRL 0");
   endtask
 
   // ==========================================================================
@@ -367,7 +477,7 @@
   // ==========================================================================
   task automatic regs_windows();
     int unaligned[8] = '{'h0001, 'h000A, 'h0103, 'h0402, 'h0433, 'h4002, 'h8001, 'h8103};
-    int unmapped[9] = '{'h0064, 'h0080, 'h00FC, 'h0180, 'h03FC, 'h0800, 'h3FFC, 'h80FC, 'hFFFC};
+    int unmapped[9] = '{'h007C, 'h0080, 'h00FC, 'h0180, 'h03FC, 'h0800, 'h3FFC, 'h80FC, 'hFFFC};
     int node;
     int leaf;
     node = MODEL_WINDOW + 5 * MODEL_TREE_STRIDE + 4 * 10;
@@ -418,6 +528,8 @@
       regs_check(ch_reg(ch, offsets[index]), kept, what);
     end
     regs_write(REG_LATENCY, 2000, 'hF, 1'b0, 1'b1, what);
+    regs_write(REG_TREE_MAX, 2, 'hF, 1'b0, 1'b1, what);
+    regs_check(REG_TREE_MAX, 1, what);
     regs_write(REG_MODEL, 2, 'h1, 1'b0, 1'b1, what);
     regs_write(REG_BASE_SCORE, 7, 'h0, 1'b0, 1'b1, what);
     regs_write(MODEL_WINDOW + 4, 0, 'hF, 1'b0, 1'b1, what);
@@ -478,6 +590,20 @@
     regs_write(REG_SYNC_HI, 'h12, 'h1, 1'b0, 1'b0, "SYNC_HI while running");
     regs_write(REG_HIST_ENERGY, 'h0300_0000, 'h8, 1'b0, 1'b0, "HIST_ENERGY while running");
     regs_write(REG_HIST_DROPS, 0, 'hF, 1'b0, 1'b0, "HIST_DROPS while running");
+    regs_write(REG_HIST_CTRL, 0, 'h1, 1'b0, 1'b0, "HIST_CTRL BANK while running");
+    regs_write(REG_SWAP_LO, 'h1000, 'hF, 1'b0, 1'b0, "SWAP_LO while running");
+    regs_write(REG_SWAP_HI, 'h1, 'hF, 1'b0, 1'b0, "SWAP_HI while running");
+    regs_check(REG_SWAP_HI, 'h1, "SWAP_HI while running");
+    regs_write(REG_SWAP_LO, 0, 'hF, 1'b0, 1'b0, "SWAP_LO while running");
+    regs_write(REG_SWAP_HI, 0, 'hF, 1'b0, 1'b0, "SWAP_HI while running");
+
+    // The standby bank is writable while running, the active one is not
+    regs_write(REG_BANK_SEL, 1, 'hF, 1'b0, 1'b0, "BANK_SEL while running");
+    regs_write(REG_BASE_SCORE, 'h55, 'hF, 1'b0, 1'b0, "standby BASE_SCORE while running");
+    regs_check(REG_BASE_SCORE, 'h55, "standby BASE_SCORE while running");
+    regs_write(REG_BASE_SCORE, 0, 'hF, 1'b0, 1'b0, "standby BASE_SCORE while running");
+    regs_write(REG_BANK_SEL, 0, 'hF, 1'b0, 1'b0, "BANK_SEL while running");
+    regs_write(REG_BASE_SCORE, 'h55, 'hF, 1'b0, 1'b1, "active BASE_SCORE while running");
 
     for (int index = 0; index < 8; index++) begin
       fire(index % 2, 1.0, amplitude(400, 5000), coin());
@@ -492,7 +618,9 @@
     regs_accepted = 0;
     regs_refused  = 0;
     reset_values();
+    regs_bank_reset_values();
     regs_global();
+    regs_banks();
     regs_rings();
     regs_channel_directed();
     regs_channel_random();
@@ -505,6 +633,7 @@
     cm_tb.apply_reset(8);
     boot();
     reset_values();
+    regs_bank_reset_values();
     regs_while_running();
   endtask
 
