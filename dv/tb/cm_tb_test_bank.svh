@@ -482,7 +482,7 @@
     endcase
   endfunction
 
-  function automatic int unsigned page_mask(int index);
+  function automatic int unsigned page_field_mask(int index);
     case (index)
       0, 2:    return 'h01FF_FFFF;
       1:       return 'hFFFF_FFFF;
@@ -500,7 +500,7 @@
   task automatic page_write(input int bank, input int index, input int unsigned data,
                             input string what);
     bank_accept(page_addr(index), data, what);
-    page_value[bank][index] = data & page_mask(index);
+    page_value[bank][index] = data & page_field_mask(index);
   endtask
 
   task automatic page_expect(input int bank, input string what);
