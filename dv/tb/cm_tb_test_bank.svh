@@ -144,7 +144,7 @@
     first = bank_lo;
     last  = bank_hi;
     bank_read(REG_TS_HI, high, error);
-    value = (longint'(high & 'hFFFF) << 32) | longint'(low);
+    value = longint'({high[15:0], low});
     found = 1'b0;
     for (longint edge_k = first; edge_k <= last; edge_k++) begin
       if (ts_at(edge_k) == value) found = 1'b1;
@@ -159,8 +159,8 @@
   // sync_i is sampled high at edge e, and TS(e + 4) is the sync value
   task automatic ts_sync_load(input longint value);
     longint sync_edge;
-    cm_tb.u_apb.write(REG_SYNC_LO, int'(value & 'hFFFF_FFFF));
-    cm_tb.u_apb.write(REG_SYNC_HI, int'((value >> 32) & 'hFFFF));
+    cm_tb.u_apb.write(REG_SYNC_LO, value[31:0]);
+    cm_tb.u_apb.write(REG_SYNC_HI, 32'(value[47:32]));
     @(posedge cm_tb.clk);
     #(AT_HOST);
     sync_edge = tb_edge + 2;
@@ -251,8 +251,8 @@
 
   task automatic swap_arm(input longint time_s, input int mode, input string what);
     int unsigned unused;
-    bank_accept(REG_SWAP_LO, int'(time_s & 'hFFFF_FFFF), what);
-    bank_accept(REG_SWAP_HI, int'((time_s >> 32) & 'hFFFF), what);
+    bank_accept(REG_SWAP_LO, time_s[31:0], what);
+    bank_accept(REG_SWAP_HI, 32'(time_s[47:32]), what);
     bank_accept(REG_IRQ_STATUS, 1 << IRQ_BANK_DRAINED, what);
     bank_accept(REG_SWAP_CTRL, 1, what);
     bank_write_latency = bank_hi - bank_lo + 2;
@@ -605,10 +605,10 @@
     swap_arm((now + 1500) & TS_MASK, DRAIN_RUNNING, what);
     bank_expect(REG_SWAP_CTRL, 1, what);
     page_refused(1, 1'b1, what);
-    bank_refuse(REG_SWAP_LO, 0, 1'b1, 1'b1, int'(swap_time & 'hFFFF_FFFF), "SWAP_LO while armed");
-    bank_refuse(REG_SWAP_HI, 'h1234, 1'b1, 1'b1, int'(swap_time >> 32), "SWAP_HI while armed");
+    bank_refuse(REG_SWAP_LO, 0, 1'b1, 1'b1, swap_time[31:0], "SWAP_LO while armed");
+    bank_refuse(REG_SWAP_HI, 'h1234, 1'b1, 1'b1, 32'(swap_time[47:32]), "SWAP_HI while armed");
     bank_accept(REG_SWAP_CTRL, 1, "ARM written again while armed");
-    bank_expect(REG_SWAP_LO, int'(swap_time & 'hFFFF_FFFF), "SWAP_LO after ARM written again");
+    bank_expect(REG_SWAP_LO, swap_time[31:0], "SWAP_LO after ARM written again");
     samples(100);
     fire(1, 1.0, amplitude(400, 5000), coin());
     watch_until(tb_edge + 20, 1'b1);
@@ -718,7 +718,7 @@
   endfunction
 
   task automatic bank_disarm_race();
-    int offsets[5] = '{-3, -2, -1, 0, 1};
+    longint offsets[5] = '{-3, -2, -1, 0, 1};
     foreach (race_outcome[index]) race_outcome[index] = -1;
     foreach (offsets[index]) begin
       for (int attempt = 0; attempt < 4 && race_outcome[index] < 0; attempt++) begin
@@ -743,7 +743,7 @@
         tb_note($sformatf("%s: completed at swap edge %s, %s", what, edge_offset(offset),
                           swapped ? "swapped" : "cancelled"));
         for (int other = 0; other < 5; other++) begin
-          if (offsets[other] == offset && race_outcome[other] < 0) race_outcome[other] = swapped;
+          if (offsets[other] == offset && race_outcome[other] < 0) race_outcome[other] = int'(swapped);
         end
       end
     end
@@ -770,7 +770,7 @@
 
     start_run();
     samples(40);
-    bank_expect(REG_LATENCY, bank_latency, "LATENCY");
+    bank_expect(REG_LATENCY, 32'(bank_latency), "LATENCY");
 
     // Armed: both pages refused, the active window unreadable
     what     = "swap while running";
@@ -876,7 +876,7 @@
     enable_channels(16'h0003);
     load_model("model_one_tree.apb");
     safe_latency();
-    bank_latency = latency;
+    bank_latency = longint'(latency);
     cm_tb.u_ring.configure(RING_ADDR, 'h4000);
     cm_tb.u_axi.configure_delays(prng_next(prng), 70, 70, 6);
     bank_accept(REG_IRQ_STATUS, IRQ_ALL, "IRQ_STATUS clear");
