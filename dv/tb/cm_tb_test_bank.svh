@@ -399,9 +399,13 @@
                         swap_time, arm_edge, disarm_edge));
       return 1'b0;
     end
-    tb_note($sformatf("%s: S 0x%012h, armed from %0d, swap edge %0d, DRAINING from %0d seen within %0d to %0d, STANDBY from %0d to %0d seen within %0d to %0d",
-                      what, swap_time, arm_edge, edge_s, edge_s + 3, pre_low + 1, draining_first,
-                      end_low, end_high, draining_last + 1, post_first));
+    tb_note($sformatf("%s: S 0x%012h, armed from %0d, swap edge %0d, DRAINING from %0d%s, STANDBY from %0d to %0d%s",
+                      what, swap_time, arm_edge, edge_s, edge_s + 3,
+                      pre_low >= 0 && draining_first != NEVER
+                          ? $sformatf(" seen within %0d to %0d", pre_low + 1, draining_first) : "",
+                      end_low, end_high,
+                      draining_last >= 0 && post_first != NEVER
+                          ? $sformatf(" seen within %0d to %0d", draining_last + 1, post_first) : ""));
     if (post_first == NEVER) tb_error($sformatf("%s: old bank never seen STANDBY", what));
     if (length_needed) begin
       longint shortest;
@@ -475,7 +479,7 @@
     case (index)
       0:       return MODEL_WINDOW;
       1:       return MODEL_WINDOW + MODEL_LEAF_OFFSET;
-      2:       return MODEL_WINDOW + 63 * MODEL_TREE_STRIDE + 4 * 62;
+      2:       return MODEL_WINDOW + 4 * 62;
       3:       return REG_BASE_SCORE;
       4:       return ch_reg(0, CH_SCORE_THRESHOLD);
       default: return ch_reg(15, CH_SCORE_THRESHOLD);
@@ -826,7 +830,8 @@
       watch(WATCH_STATUS, value);
       if (value == bank_status_code(1 - old_bank, BANK_STANDBY) || tb_edge > edge_s + bank_latency) break;
     end
-    if (idle_high == NEVER) tb_error($sformatf("%s: IDLE never read 1", what));
+    watch(WATCH_IDLE, value);
+    if (idle_high == NEVER) tb_error($sformatf("%s: IDLE not read 1 once the drain ended", what));
     if (tb_edge >= edge_s + bank_latency + 3) tb_error($sformatf("%s: the drain did not end at IDLE", what));
     tb_note($sformatf("%s: IDLE first read 1 at an edge from %0d to %0d", what, idle_low, idle_high));
     swap_close(what, 1'b0);
