@@ -814,6 +814,8 @@
     page_write(old_bank, 3, 'h0000_2468, "old bank after the drain");
     page_expect(old_bank, "old bank after the drain");
 
+    bank_drain_sweep();
+
     // RUN cleared mid-drain: STANDBY from the edge after IDLE is seen
     what     = "RUN cleared mid-drain";
     old_bank = bank_active;
@@ -836,6 +838,67 @@
     tb_note($sformatf("%s: IDLE first read 1 at an edge from %0d to %0d", what, idle_low, idle_high));
     swap_close(what, 1'b0);
     stop_run("bank_access_rules after the drains", 1'b0);
+  endtask
+
+  // One BANK_STATUS read set to start at each offset from the first DRAINING
+  // edge, and one at the same offset from the first STANDBY edge, in a swap
+  // per offset. Reads of one register sample at one place in the transfer, so
+  // the offset at which the drain is first seen and the offset at which its
+  // end is first seen are equal exactly when the drain lasts L edges.
+  localparam int SWEEP_FIRST = -4;
+  localparam int SWEEP_LAST  = 2;
+
+  task automatic bank_drain_sweep();
+    int first_start;
+    int first_end;
+    bit start_seen[SWEEP_LAST-SWEEP_FIRST+1];
+    bit end_seen[SWEEP_LAST-SWEEP_FIRST+1];
+    for (int offset = SWEEP_FIRST; offset <= SWEEP_LAST; offset++) begin
+      longint      edge_s;
+      longint      read_start;
+      int unsigned value;
+      string       what;
+      what = $sformatf("drain sweep at offset %0d", offset);
+      swap_arm((ts_at(tb_edge) + 300) & TS_MASK, DRAIN_RUNNING, what);
+      edge_s = swap_edge_armed();
+
+      read_start = edge_s + 3 + offset;
+      bank_wait_until(read_start - 2);
+      watch(WATCH_STATUS, value);
+      start_seen[offset-SWEEP_FIRST] = value == bank_status_code(1 - bank_active, BANK_DRAINING);
+      if (bank_lo != read_start) tb_error($sformatf("%s: read started at %0d, not %0d", what, bank_lo, read_start));
+
+      read_start = edge_s + bank_latency + 3 + offset;
+      bank_wait_until(read_start - 2);
+      watch(WATCH_STATUS, value);
+      end_seen[offset-SWEEP_FIRST] = value == bank_status_code(1 - bank_active, BANK_STANDBY);
+      if (bank_lo != read_start) tb_error($sformatf("%s: read started at %0d, not %0d", what, bank_lo, read_start));
+
+      watch_until_standby(edge_s + bank_latency + 100, 1'b0);
+      swap_close(what, 1'b0);
+    end
+
+    first_start = SWEEP_LAST + 1;
+    first_end   = SWEEP_LAST + 1;
+    for (int offset = SWEEP_LAST; offset >= SWEEP_FIRST; offset--) begin
+      if (start_seen[offset-SWEEP_FIRST]) first_start = offset;
+      if (end_seen[offset-SWEEP_FIRST]) first_end = offset;
+    end
+    for (int offset = SWEEP_FIRST; offset <= SWEEP_LAST; offset++) begin
+      if (start_seen[offset-SWEEP_FIRST] != (offset >= first_start) || end_seen[offset-SWEEP_FIRST] != (offset >= first_end)) begin
+        tb_error($sformatf("drain sweep: reads at offset %0d disagree with the offsets around them", offset));
+      end
+    end
+    tb_note($sformatf("drain sweep: drain first seen by a read starting %0d edges after e_s + 3, its end %0d edges after e_s + L + 3",
+                      first_start, first_end));
+    if (first_start > SWEEP_LAST || first_end > SWEEP_LAST) begin
+      tb_error("drain sweep: the start or the end of the drain was not seen within the offsets");
+    end else if (first_start == SWEEP_FIRST || first_end == SWEEP_FIRST) begin
+      tb_error("drain sweep: the drain was seen at the first offset, so its edge is not bounded");
+    end else if (first_end != first_start) begin
+      tb_error($sformatf("drain sweep: DRAINING lasted %0d edges, L = %0d", bank_latency + first_end - first_start,
+                         bank_latency));
+    end
   endtask
 
   // ==========================================================================
