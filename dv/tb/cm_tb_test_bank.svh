@@ -10,9 +10,10 @@
   // ==========================================================================
   // Bus access with its edges
   // ==========================================================================
-  // The bank tests drive the bus here rather than through the driver's model
-  // check, because the reference model holds a single bank. A read samples
-  // its register at some edge from bank_lo (setup) to bank_hi (completion).
+  // The bank tests drive the bus here, past the driver's model check, so that
+  // their expected values come from the specification alone and each
+  // transfer's edges are known. A read samples its register at some edge
+  // from bank_lo (setup) to bank_hi (completion).
   longint bank_lo;
   longint bank_hi;
   longint bank_write_latency;
