@@ -788,7 +788,8 @@ module tb_cm_pair;
     // Registers before edge 0
     cm_model_reset();
     global_static            = '0;
-    global_static.tree_count = TREE_COUNT_W'(1);
+    global_static.tree_max   = TREE_COUNT_W'(1);
+    global_static.tree_count = {NUM_BANKS{TREE_COUNT_W'(1)}};
     global_static.latency    = LATENCY_RESET;
     channel_cfg              = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
