@@ -271,12 +271,18 @@ module cm_regs_checker
   // A page register that changes while running belonged to a standby bank
   // with no swap armed at the writing edge
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_page
-    logic page_writable;
+    logic page_writable_q;
 
-    assign page_writable = idle_q || (bank_code[b] == STANDBY && !arm_read);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        page_writable_q <= 1'b1;
+      end else begin
+        page_writable_q <= idle_q || (bank_code[b] == STANDBY && !arm_read);
+      end
+    end
 
     assert_page_write_standby :
-    assert property ($changed(tree_count[b]) || $changed(base_score[b]) |-> $past(page_writable));
+    assert property ($changed(tree_count[b]) || $changed(base_score[b]) |-> page_writable_q);
   end
 
 endmodule
