@@ -36,9 +36,15 @@
 #define CM_HIST_SCORE              0x0058u
 #define CM_HIST_ENERGY             0x005Cu
 #define CM_HIST_DROPS              0x0060u
+#define CM_TREE_MAX                0x0064u
+#define CM_BANK_SEL                0x0068u
+#define CM_SWAP_CTRL               0x006Cu
+#define CM_SWAP_LO                 0x0070u
+#define CM_SWAP_HI                 0x0074u
+#define CM_BANK_STATUS             0x0078u
 
 #define CM_ID_VALUE                0x43505344u
-#define CM_VERSION_VALUE           0x00010000u
+#define CM_VERSION_VALUE           0x00020000u
 
 #define CM_CTRL_RUN_SHIFT          0
 #define CM_CTRL_RUN_MASK           0x00000001u
@@ -62,6 +68,7 @@
 #define CM_LATENCY_MIN_SHIFT       0
 #define CM_LATENCY_MIN_MASK        0x00001FFFu
 
+/* MODEL, BASE_SCORE and CH_SCORE_THRESHOLD reach the bank named by BANK_SEL */
 #define CM_MODEL_T_SHIFT           0
 #define CM_MODEL_T_MASK            0x0000007Fu
 #define CM_MODEL_T_MAX             64u
@@ -79,6 +86,8 @@
 
 #define CM_HIST_CTRL_CLEAR_SHIFT   0
 #define CM_HIST_CTRL_CLEAR_MASK    0x00000001u
+#define CM_HIST_CTRL_BANK_SHIFT    4
+#define CM_HIST_CTRL_BANK_MASK     0x00000010u
 
 #define CM_HIST_SCORE_OFFSET_SHIFT  0
 #define CM_HIST_SCORE_OFFSET_MASK   0x00FFFFFFu
@@ -88,6 +97,43 @@
 #define CM_HIST_ENERGY_OFFSET_MASK  0x001FFFFFu
 #define CM_HIST_ENERGY_SHIFT_SHIFT  24
 #define CM_HIST_ENERGY_SHIFT_MASK   0x1F000000u
+
+/* ============================================================================
+ * Model banks
+ * ============================================================================ */
+#define CM_BANK_COUNT              2u
+
+#define CM_TREE_MAX_SHIFT          0
+#define CM_TREE_MAX_MASK           0x0000007Fu
+#define CM_TREE_MAX_RESET          1u
+
+#define CM_BANK_SEL_SEL_SHIFT      0
+#define CM_BANK_SEL_SEL_MASK       0x00000001u
+
+#define CM_SWAP_CTRL_ARM_SHIFT     0
+#define CM_SWAP_CTRL_ARM_MASK      0x00000001u
+#define CM_SWAP_HI_SHIFT           0
+#define CM_SWAP_HI_MASK            0x0000FFFFu
+
+/* Swap time S must lie within 2^47 cycles ahead of the timestamp */
+#define CM_SWAP_WINDOW             (1ull << 47)
+
+#define CM_BANK_STATUS_ACTIVE_SHIFT  0
+#define CM_BANK_STATUS_ACTIVE_MASK   0x00000001u
+#define CM_BANK_STATUS_STATE0_SHIFT  4
+#define CM_BANK_STATUS_STATE0_MASK   0x00000030u
+#define CM_BANK_STATUS_STATE1_SHIFT  6
+#define CM_BANK_STATUS_STATE1_MASK   0x000000C0u
+#define CM_BANK_STATUS_RESET         0x00000010u
+
+/* State of a bank in BANK_STATUS */
+#define CM_BANK_STATUS_STATE_SHIFT(bank) (4u + 2u * (unsigned)(bank))
+#define CM_BANK_STATUS_STATE(value, bank) \
+  (((value) >> CM_BANK_STATUS_STATE_SHIFT(bank)) & 0x3u)
+
+#define CM_BANK_STANDBY            0u
+#define CM_BANK_ACTIVE             1u
+#define CM_BANK_DRAINING           2u
 
 /* ============================================================================
  * Interrupt causes (IRQ_STATUS and IRQ_ENABLE)
@@ -105,9 +151,10 @@
 #define CM_IRQ_FAB_DROP            10
 #define CM_IRQ_HIST_DROP           11
 #define CM_IRQ_LOSS                12
-#define CM_IRQ_COUNT               13
+#define CM_IRQ_BANK_DRAINED        13
+#define CM_IRQ_COUNT               14
 #define CM_IRQ_BIT(cause)          (1u << (cause))
-#define CM_IRQ_ALL_MASK            0x00001FFFu
+#define CM_IRQ_ALL_MASK            0x00003FFFu
 
 /* ============================================================================
  * Ring registers
