@@ -37,7 +37,8 @@ cm_fab        1      event queue of 8 records, histogram queue of 4 hits,
                      (cm_fab_wave), staging buffer (cm_fab_stage)
 cm_hist       1      4096 x 24 bin RAM and a three-stage binning pipeline
 cm_dma        1      formatter, two ring writers, shared AXI4 port
-cm_regs       1      APB4 sequencer, registers, counters, latency calculator
+cm_regs       1      APB4 sequencer, registers, counters, latency calculator,
+                     bank registers, swap compare and drain counter
 ============  =====  ==========================================================
 
 Samples enter cm_adc, which takes each channel's sample at its slot edge and
@@ -330,16 +331,56 @@ sub-modules below.
 
 * cm_regs_apb sequences APB4 transfers and sends the one-cycle model and
   histogram requests, with PREADY low until the answer.
-* cm_regs_channel (16) holds a channel's configuration and its trigger,
-  loss, overrun and underrun counters.
+* cm_regs_channel (16) holds a channel's configuration, its score threshold
+  for each bank and its trigger, loss, overrun and underrun counters.
 * cm_regs_ring (2) holds a ring's registers and its drop counter.
-* cm_regs_calc computes L_min and the effective dead times, one channel per
-  cycle.
+* cm_regs_calc computes L_min and the effective dead times at T = T_max, one
+  channel per cycle. A TREE_MAX write starts it, and a MODEL write does not,
+  because T_b never changes L_min.
+* cm_regs_bank holds TREE_MAX, BANK_SEL, the tree count and base score of
+  each bank, the swap time and ARM, the swap compare, the bank states and the
+  drain counter.
 
 A register write takes effect at the completion edge of its transfer. A TS_LO
 read returns the live lower half at the edge that keeps the upper half for
-the TS_HI read. Model window accesses are refused while the block runs,
-because the engine owns the node memories then.
+the TS_HI read.
+
+Every transfer is checked once, in the check cycle of cm_regs_apb, against
+STATUS.IDLE, the bank states and ARM of that cycle. No other transfer
+can arm a swap in between, so a page write found allowed is still allowed
+when it commits. Every model page access, the window requests sent to
+cm_tree included, reaches the bank of BANK_SEL.SEL. A window read checked at
+the edge at which a swap fires is refused, so that no window access reaches a
+bank after it has turned active.
+
+The swap test (TS(e) - S) mod 2^48 < 2^47 is the sign of a 48-bit
+difference. It is split at bit 24 to keep every stage within a 24-bit carry
+chain, as listed below.
+
+=====  ========  =============================================================
+Stage  Edge      Registered
+=====  ========  =============================================================
+1      e         armed(e), the borrow of the low halves of TS(e) - S, and the
+                 sign of the high-half difference for a borrow of 0 and of 1
+2      e + 1     match(e), formed from armed(e) and the sign picked by the
+                 borrow
+fire   e + 2     active bank flipped, ARM cleared, DRAINING set, swap_stamp
+                 loaded with the cycle counter minus 2, drain counter loaded
+                 with L, both stages cleared
+=====  ========  =============================================================
+
+armed(e) is the ARM flop in the cycle ending at edge e. Clearing both stages
+at the fire drops the later matches of a swap time that has already passed.
+A disarm write completing at edge x clears the ARM flop at x + 1, so edge
+x + 1 is still compared. SWAP_CTRL.ARM reads as the OR of the ARM flop, the
+stage 2 match and the stage 1 result, which keeps it at 1 until e_s + 2 when
+a disarm came too late to cancel. An ARM = 1 write sets the flop only when
+ARM reads 0 at its completion edge and the other bank is STANDBY, because a
+write accepted while ARM reads 1 can complete just after the swap.
+
+The drain counter counts down once per edge while DRAINING. DRAINING ends at
+the edge at which the counter reads 1, or at which the registered STATUS.IDLE
+reads 1, and BANK_DRAINED is raised at that edge.
 
 5.2 cm_fab, cm_hist and cm_dma
 ------------------------------
@@ -500,6 +541,11 @@ dma_regs_*_event_o     one-cycle drop pulse per dropped entry, error pulse with
 STATUS.CALC_BUSY       set for at most 40 cycles while L_min and the dead
                        times are computed, LATENCY and CTRL writes wait with
                        PREADY low
+regs_arb_bank_o        active, draining and swap_stamp loaded at e_s + 2 and
+                       seen from e_s + 3, draining cleared at e_s + L + 2 or
+                       at an edge at which STATUS.IDLE reads 1
+regs_fab_hist_bank_o   HIST_CTRL.BANK, loaded at the completion edge
+regs_tree_model_o      bank is BANK_SEL.SEL at the check of the transfer
 =====================  ========================================================
 
 6 Memories
@@ -563,6 +609,10 @@ cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers,
 cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting,
                        nothing pending at a restart, entry held by a disable,
                        entry tail discarded across a restart
-cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc
+cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc,
+                       one active bank, swap edge against a 48-bit compare,
+                       drain length, tree counts within T_max, page writes
+                       and window accesses of a standby bank while running,
+                       swap time stable while armed
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================
