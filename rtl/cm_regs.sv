@@ -726,11 +726,7 @@ module cm_regs
         global_idle_only   = 1'b1;
         global_range_error = LMIN_W'(merged[LATENCY_W-1:0]) < latency_min;
       end
-      default: begin
-        global_read_only   = bank_read_only;
-        global_idle_only   = bank_idle_only;
-        global_range_error = bank_range_error;
-      end
+      default: ;
     endcase
   end
 
@@ -739,9 +735,9 @@ module cm_regs
     idle_only   = 1'b0;
     range_error = 1'b0;
     if (in_global) begin
-      read_only   = global_read_only;
-      idle_only   = global_idle_only;
-      range_error = global_range_error;
+      read_only   = global_read_only || bank_read_only;
+      idle_only   = global_idle_only || bank_idle_only;
+      range_error = global_range_error || bank_range_error;
     end else if (in_ring) begin
       read_only   = ring_read_only[ring_select];
       range_error = ring_refuse[ring_select];
