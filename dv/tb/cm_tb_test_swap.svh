@@ -11,7 +11,7 @@
   int     swaps_made;
 
   localparam int unsigned SINKS_EVENT_HIST = 'h003F_0B6D;
-  localparam int          SWAP_MARGIN      = 2000;
+  localparam longint      SWAP_MARGIN      = 2000;
 
   // ==========================================================================
   // Bank loads
@@ -192,7 +192,7 @@
     do begin
       cycles(16);
       read_drained(label, drained);
-    end while (!drained && tb_edge - start < latency + 2000);
+    end while (!drained && tb_edge - start < longint'(latency) + 2000);
     if (!drained) begin
       tb_error($sformatf("%s: BANK_DRAINED not raised %0d edges after the swap", label,
                          tb_edge - start));
@@ -277,7 +277,8 @@
       expected = cm_model_hist_bin(bin);
       void'(cm_model_hist_race(bin, fewer, more));
       hits += longint'(value);
-      if (longint'(value) < longint'(expected) - fewer || longint'(value) > longint'(expected) + more) begin
+      if (longint'(value) < longint'(expected) - longint'(fewer)
+          || longint'(value) > longint'(expected) + longint'(more)) begin
         wrong++;
         if (wrong <= 10) begin
           tb_error($sformatf("%s: histogram bin %0d (score bin %0d, energy bin %0d) %0d, model %0d (-%0d/+%0d)",
@@ -373,7 +374,7 @@
     racing = 0;
     foreach (cm_tb.u_ring.records[index]) begin
       longint decide;
-      decide = cm_tb.u_ring.records[index].edge_issue + bank_trees[0] - 1 + 28;
+      decide = cm_tb.u_ring.records[index].edge_issue + longint'(bank_trees[0]) - 1 + 28;
       if (cm_tb.u_ring.records[index].entry[0][6] == 1'b0 && decide >= clear_edge - 210
           && decide <= clear_edge + 10 && cm_tb.u_ring.records[index].edge_issue < swap_times[0]) begin
         racing++;
@@ -471,9 +472,11 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       bit     boundary;
       longint early;
+      int     lane;
       boundary = 1'b0;
       foreach (boundary_channel[other]) if (boundary_channel[other] == ch) boundary = 1'b1;
-      early = swap_time - 60 + 2 * (ch % 8);
+      lane  = ch % 8;
+      early = swap_time - 60 + 2 * longint'(lane);
       if (early[0] != cm_tb.u_adc.phase[ch]) early--;
       if (!boundary) fire_at(ch, early, amplitude(400, 6000));
     end
@@ -629,7 +632,7 @@
     tb_note($sformatf("bank_swap_histogram: second drain from edge %0d, STANDBY by edge %0d to %0d, read at %0d (L %0d)",
                       swap_edge + 3, lower, upper, tb_edge, latency));
     if (ending != 2) tb_error("bank_swap_histogram: the model does not see the drain end by IDLE");
-    if (tb_edge < swap_edge + latency + 3 && value[7:6] != 2'(BANK_STANDBY)) begin
+    if (tb_edge < swap_edge + longint'(latency) + 3 && value[7:6] != 2'(BANK_STANDBY)) begin
       tb_error("bank_swap_histogram: bank 1 not STANDBY at IDLE inside the drain");
     end
     wait_drained("bank_swap_histogram second drain");
