@@ -863,13 +863,13 @@
       swap_arm((ts_at(tb_edge) + 300) & TS_MASK, DRAIN_RUNNING, what);
       edge_s = swap_edge_armed();
 
-      read_start = edge_s + 3 + offset;
+      read_start = edge_s + 3 + longint'(offset);
       bank_wait_until(read_start - 2);
       watch(WATCH_STATUS, value);
       start_seen[offset-SWEEP_FIRST] = value == bank_status_code(1 - bank_active, BANK_DRAINING);
       if (bank_lo != read_start) tb_error($sformatf("%s: read started at %0d, not %0d", what, bank_lo, read_start));
 
-      read_start = edge_s + bank_latency + 3 + offset;
+      read_start = edge_s + bank_latency + 3 + longint'(offset);
       bank_wait_until(read_start - 2);
       watch(WATCH_STATUS, value);
       end_seen[offset-SWEEP_FIRST] = value == bank_status_code(1 - bank_active, BANK_STANDBY);
@@ -897,7 +897,7 @@
     end else if (first_start == SWEEP_FIRST || first_end == SWEEP_FIRST) begin
       tb_error("drain sweep: the drain was seen at the first offset, so its edge is not bounded");
     end else if (first_end != first_start) begin
-      tb_error($sformatf("drain sweep: DRAINING lasted %0d edges, L = %0d", bank_latency + first_end - first_start,
+      tb_error($sformatf("drain sweep: DRAINING lasted %0d edges, L = %0d", bank_latency + longint'(first_end - first_start),
                          bank_latency));
     end
   endtask
