@@ -897,7 +897,7 @@
     end else if (first_start == SWEEP_FIRST || first_end == SWEEP_FIRST) begin
       tb_error("drain sweep: the drain was seen at the first offset, so its edge is not bounded");
     end else if (first_end != first_start) begin
-      tb_error($sformatf("drain sweep: DRAINING lasted %0d edges, L = %0d", bank_latency + longint'(first_end - first_start),
+      tb_error($sformatf("drain sweep: DRAINING lasted %0d edges, L = %0d", bank_latency + longint'(first_end) - longint'(first_start),
                          bank_latency));
     end
   endtask
