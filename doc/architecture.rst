@@ -535,11 +535,12 @@ later gate start. For requests X ahead of A, t_i(X) < t_i(A) gives
 
     s_g(X) - s_g(A) < 2 (LONG(A) - LONG(X)) + 15 T + max(T - 1, 1)
 
-which is at most 2 (255 - 1) + 1,023 = 1,531 cycles at T = 64. A request is
-therefore at most 1,531 + 1,966 = 3,497 cycles past its gate start when it
-reaches the head (channel A with LONG = 255 and PRE = 0 behind channel B with
-LONG = 1 while the head waits for a staging slot), and it is dropped as late
-within its 8-cycle evaluation. The 13-bit cycle difference of stage 3 holds
+with T = T_max, because records leave the engine in issue order whatever
+their banks. This is at most 2 (255 - 1) + 1,023 = 1,531 cycles at
+T_max = 64. A request is therefore at most 1,531 + 1,966 = 3,497 cycles past
+its gate start when it reaches the head (channel A with LONG = 255 and
+PRE = 0 behind channel B with LONG = 1 while the head waits for a staging
+slot), and it is dropped as late within its 8-cycle evaluation. The 13-bit cycle difference of stage 3 holds
 8,191 cycles, so it never wraps.
 
 A complete head is served when the reader is idle and the staging slot to be
