@@ -27,6 +27,22 @@ package cm_tb_pkg;
   import "DPI-C" function int unsigned cm_model_hist_bin(input int bin);
   import "DPI-C" function int unsigned cm_model_counter(input int ch, input int which);
   import "DPI-C" function int cm_model_eval(input int features[8], input int ch, output int score);
+  import "DPI-C" function int cm_model_eval_bank(
+    input int features[8], input int ch, input int bank, output int score);
+  import "DPI-C" function int unsigned cm_model_engine_busy();
+  import "DPI-C" function int cm_model_active_bank();
+  import "DPI-C" function int cm_model_pulse_bank(input longint port_edge);
+  import "DPI-C" function int cm_model_swap_count();
+  import "DPI-C" function longint cm_model_swap_edge(input int index);
+  import "DPI-C" function int cm_model_swap_read(
+    input int addr, input longint first, input longint last, output int unsigned data);
+  import "DPI-C" function int cm_model_drained(input longint first, input longint last);
+  import "DPI-C" function void cm_model_idle(input longint edge_k);
+  import "DPI-C" function int cm_model_drain_end(
+    input int index, output longint first, output longint last);
+  import "DPI-C" function int cm_model_last_disarm(output longint edge_k);
+  import "DPI-C" function longint cm_model_trigger_edge(input int ch);
+  import "DPI-C" function int cm_model_hist_race(input int bin, output int fewer, output int more);
   import "DPI-C" function void cm_model_ratio_log(input string path);
 
   // ==========================================================================
