@@ -1304,6 +1304,7 @@ module cm_tb_test
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
+  `include "cm_tb_test_bank.svh"
 
   // ==========================================================================
   // Selection
@@ -1383,6 +1384,7 @@ module cm_tb_test
         bank_swap_boundary();
       end
       "bank_swap_histogram": bank_swap_histogram();
+      "bank_access_rules": bank_access_rules();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
