@@ -37,7 +37,6 @@
     int unsigned addr;
     int unsigned data;
     int unsigned seen;
-    int          mismatches;
     bit          error;
 
     path = {"dv/tests/cases/", name};
@@ -83,11 +82,9 @@
     end
 
     // Read back, compared with the file and, through the driver, the model
-    mismatches = 0;
     foreach (addrs[index]) begin
       cm_tb.u_apb.read_ok(int'(addrs[index]), seen);
       if (seen != (values[index] & page_mask(addrs[index]))) begin
-        mismatches++;
         tb_error($sformatf("%s in bank %0d: 0x%04h reads 0x%08h, written 0x%08h", name, bank,
                            addrs[index], seen, values[index]));
       end
@@ -307,7 +304,9 @@
     longint      hits;
     longint      clear_edge;
     int          racing;
+    int          returned;
     int          phase_cycles;
+    int          first_trees;
     boot();
     swap_reset();
     generator_defaults();
@@ -321,6 +320,7 @@
     cm_tb.u_apb.write(REG_HIST_ENERGY, 10 << 24);
     load_model("model_trained.apb");
     bank_trees[0] = tree_count;
+    first_trees   = tree_count;
     safe_latency();
     cm_tb.u_ring.configure(RING_ADDR, 'h40000);
     cm_tb.u_axi.configure_delays(prng_next(prng), 90, 90, 4);
@@ -336,7 +336,6 @@
     cycles(phase_cycles / 4);
 
     // Filter on bank 1 with a clear in one write, then the swap
-    clear_edge = tb_edge;
     cm_tb.u_apb.write(REG_HIST_CTRL, (1 << HIST_CTRL_BANK) | 1);
     clear_edge = tb_edge;
     wait_hist_sweep("bank_swap_sustained first sweep");
@@ -366,7 +365,18 @@
     check_record_banks("bank_swap_sustained", counts);
     if (counts[0] == 0 || counts[1] == 0) tb_error("bank_swap_sustained: records of one bank only");
     check_histogram("bank_swap_sustained bank 0 after the swap back", hits);
-    if (hits == 0) tb_error("bank_swap_sustained: no hit after the swap back");
+    returned = 0;
+    foreach (cm_tb.u_ring.records[index]) begin
+      if (cm_tb.u_ring.records[index].entry[0][6] == 1'b0
+          && trigger_edge(cm_tb.u_ring.records[index].edge_issue,
+                          int'(cm_tb.u_ring.records[index].entry[0][60:48])) >= swap_times[1]) begin
+        returned++;
+      end
+    end
+    if (hits == 0 || hits != longint'(returned)) begin
+      tb_error($sformatf("bank_swap_sustained: %0d hits for %0d records after the swap back", hits,
+                         returned));
+    end
 
     // Only bank-0 hits that met the first sweep's start can be dropped
     cm_tb.u_apb.read_ok(REG_FAB_DROP_HIST, drops);
@@ -374,7 +384,7 @@
     racing = 0;
     foreach (cm_tb.u_ring.records[index]) begin
       longint decide;
-      decide = cm_tb.u_ring.records[index].edge_issue + longint'(bank_trees[0]) - 1 + 28;
+      decide = cm_tb.u_ring.records[index].edge_issue + longint'(first_trees) - 1 + 28;
       if (cm_tb.u_ring.records[index].entry[0][6] == 1'b0 && decide >= clear_edge - 210
           && decide <= clear_edge + 10 && cm_tb.u_ring.records[index].edge_issue < swap_times[0]) begin
         racing++;
