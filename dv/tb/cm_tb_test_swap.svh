@@ -64,6 +64,11 @@
     end
 
     cm_tb.u_apb.write(REG_BANK_SEL, bank);
+    if (running) begin
+      int unsigned status;
+      swap_read(REG_BANK_STATUS, $sformatf("%s before loading bank %0d", name, bank), status);
+      tb_note($sformatf("bank %0d: BANK_STATUS 0x%02h before the load", bank, status));
+    end
     foreach (addrs[index]) begin
       if (addrs[index] == REG_MODEL && int'(values[index] & 'h7F) > tree_max) begin
         if (running) begin
