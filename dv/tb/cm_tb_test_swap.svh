@@ -621,7 +621,7 @@
     start_run();
     host_start(6000);
     samples(80);
-    for (int ch = 0; ch < 8; ch++) pg_set(ch, "rate_cps", 300.0e3);
+    for (int ch = 0; ch < 8; ch++) pg_set(ch, "rate_cps", 400.0e3);
     cycles(4000);
 
     cm_tb.u_apb.write(REG_HIST_CTRL, 1 << HIST_CTRL_BANK);
@@ -631,7 +631,7 @@
     arm_swap(tb_edge + SWAP_MARGIN);
     wait_swap("bank_swap_histogram first swap");
     wait_drained("bank_swap_histogram first drain");
-    cycles(4000);
+    cycles(16000);
 
     // Second swap with triggering stopped, and RUN cleared during the drain
     pg_set(-1, "rate_cps", 0.0);
