@@ -358,6 +358,7 @@ module tb_cm_tree;
   int unsigned decisions;
   int unsigned bank_seen       [NUM_BANKS];
   int unsigned class_seen      [NUM_BANKS]    [NUM_CLASSES];
+  int unsigned busy_accesses;
 
   function automatic pulse_t random_pulse(input int channel);
     pulse_t pulse;
@@ -467,6 +468,11 @@ module tb_cm_tree;
       while (expected.size() > 0 && expected[0].due < edge_count) begin
         check(1'b0, $sformatf("decision due at edge %0d missing", expected[0].due));
         void'(expected.pop_front());
+      end
+
+      // Window accesses met by engine traffic
+      if (model_access.valid && busy) begin
+        busy_accesses++;
       end
 
       // Busy while a tree is in flight
@@ -699,6 +705,7 @@ module tb_cm_tree;
     void'($urandom(seed));
     errors          = 0;
     decisions       = 0;
+    busy_accesses   = 0;
     edge_count      = 0;
     last_issue_edge = -1000;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -779,6 +786,7 @@ module tb_cm_tree;
         standby_round(1);
         standby_round(0);
         check(bank_seen[0] > 0 && bank_seen[1] > 0, "a bank decided no pulse");
+        check(busy_accesses > 0, "no window access was made with trees in flight");
       end
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
@@ -792,7 +800,8 @@ module tb_cm_tree;
       $display("bank %0d decisions %0d classes %0d %0d %0d %0d", b, bank_seen[b], class_seen[b][0],
                class_seen[b][1], class_seen[b][2], class_seen[b][3]);
     end
-    $display("decisions %0d ratio evaluations %0d", decisions, ratio_lines);
+    $display("decisions %0d ratio evaluations %0d window accesses while busy %0d", decisions,
+             ratio_lines, busy_accesses);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
