@@ -13,11 +13,18 @@ module cm_formal_checker
     input logic rst_ni,
 
     input logic [     STAMP_W-1:0]                cycle_i,
-    input logic [TREE_COUNT_W-1:0]                tree_count_i,
+    input logic [TREE_COUNT_W-1:0]                tree_max_i,
+    input logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count_i,
     input logic [   LATENCY_W-1:0]                latency_i,
     input logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay_i,
     input logic [     STAMP_W-1:0]                cycle_start_i,
     input logic [      CHAN_W-1:0]                watch_channel_i,
+
+    input logic                  swap_edge_i,
+    input logic                  drain_end_i,
+    input logic [ LATENCY_W-1:0] drain_count_i,
+    input logic [SWAP_DELAY-2:0] swap_stage_i,
+    input bank_state_t           bank_state_i,
 
     input feature_record_t [NUM_CHAN/2-1:0] feat_arb_record_i,
     input logic            [  NUM_CHAN-1:0] slot_load_i,
@@ -32,6 +39,7 @@ module cm_formal_checker
     input decision_t                        tree_rel_decision_i,
     input logic            [ENGINE_DEPTH-1:0] engine_valid_i,
     input logic            [ENGINE_DEPTH-1:0] engine_tag_i,
+    input logic            [ENGINE_DEPTH-1:0] engine_bank_i,
     input logic [ENGINE_DEPTH-1:0][CHANNEL_W-1:0] engine_channel_i,
     input logic [ENGINE_DEPTH-1:0][  STAMP_W-1:0] engine_stamp_i,
 
@@ -57,12 +65,16 @@ module cm_formal_checker
 
   localparam logic [STAMP_W-1:0] HALF = STAMP_W'(1 << (STAMP_W - 1));
 
+  localparam int unsigned DELAY_MIN = SWAP_DELAY - 1;
+
   // ==========================================================================
   // Bounds of the specification
   // ==========================================================================
   // The wait bound is taken for NUM_CHAN channels, (NUM_CHAN - 1) T in place
-  // of 15 T, so that it is exact at the size of the proof
+  // of 15 T, so that it is exact at the size of the proof. T is T_max.
   logic [BOUND_W-1:0]                trees;
+  logic [NUM_BANKS-1:0][BOUND_W-1:0] bank_trees;
+  logic [BOUND_W-1:0]                delay_max;
   logic [BOUND_W-1:0]                latency;
   logic [BOUND_W-1:0]                wait_bound;
   logic [BOUND_W-1:0]                engine_time;
@@ -71,13 +83,24 @@ module cm_formal_checker
   logic [BOUND_W-1:0]                spacing;
   logic [NUM_CHAN-1:0][BOUND_W-1:0]  latency_min;
 
-  assign trees       = BOUND_W'(tree_count_i);
+  assign trees       = BOUND_W'(tree_max_i);
   assign latency     = BOUND_W'(latency_i);
   assign wait_bound  = BOUND_W'(NUM_CHAN - 1) * trees + ((trees > 2) ? trees - 1 : BOUND_W'(1));
   assign engine_time = trees - 1 + BOUND_W'(ENGINE_DEPTH);
   assign dead_wait   = (wait_bound + 2) >> 1;
   assign dead_queue  = (latency + 15) >> 4;
   assign spacing     = 2 * ((dead_wait > dead_queue) ? dead_wait : dead_queue);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_trees
+    assign bank_trees[bank] = BOUND_W'(tree_count_i[bank]);
+  end
+
+  always_comb begin
+    delay_max = '0;
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      if (BOUND_W'(feature_delay_i[ch]) > delay_max) delay_max = BOUND_W'(feature_delay_i[ch]);
+    end
+  end
 
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_latency
     assign latency_min[ch] = BOUND_W'(feature_delay_i[ch]) + BOUND_W'(AGE_MAX) + wait_bound +
@@ -155,7 +178,10 @@ module cm_formal_checker
   logic [CHANNEL_W-1:0] prev_channel_q;
   logic [STAMP_W-1:0]   prev_stamp_q;
   logic                 prev_tag_q;
+  logic                 prev_bank_q;
   logic                 grant_tag;
+  logic [BOUND_W-1:0]   issue_trees;
+  logic [BOUND_W-1:0]   prev_trees;
 
   always_comb begin
     grant_tag = 1'b0;
@@ -182,6 +208,49 @@ module cm_formal_checker
     prev_channel_q   <= arb_tree_issue_i.pulse.channel;
     prev_stamp_q     <= arb_tree_issue_i.pulse.stamp;
     prev_tag_q       <= arb_tree_issue_i.pulse.seq[0];
+    prev_bank_q      <= arb_tree_issue_i.bank;
+  end
+
+  assign issue_trees = bank_trees[arb_tree_issue_i.bank];
+  assign prev_trees  = bank_trees[prev_bank_q];
+
+  // ==========================================================================
+  // Bank reference
+  // ==========================================================================
+  // The bank of a pulse follows from its trigger edge n_t and the last swap
+  // edge e_s alone. since_swap counts the edges from e_s and saturates, and a
+  // record held now with the stamp s has n_t >= e_s when cycle - s is at most
+  // since_swap. stamp_bank applies the rule of bank_state_t to the same
+  // record, and ap_stamp_rule proves the two equal.
+  logic                 bank_new_q;
+  logic [  STAMP_W-1:0] since_swap_q;
+  logic                 bank_new;
+  logic [  STAMP_W-1:0] since_swap;
+  logic [NUM_CHAN/2-1:0] record_bank;
+  logic [NUM_CHAN/2-1:0] stamp_bank;
+
+  assign bank_new   = swap_edge_i ? !bank_new_q : bank_new_q;
+  assign since_swap = swap_edge_i ? '0 : since_swap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_new_q   <= 1'b0;
+      since_swap_q <= '1;
+    end else begin
+      bank_new_q   <= bank_new;
+      since_swap_q <= since_swap + STAMP_W'(since_swap != '1);
+    end
+  end
+
+  for (genvar pair = 0; pair < NUM_CHAN / 2; pair++) begin : g_record_bank
+    logic [STAMP_W-1:0] distance;
+    logic [STAMP_W-1:0] lead;
+
+    assign distance          = cycle_i - feat_arb_record_i[pair].pulse.stamp;
+    assign lead              = feat_arb_record_i[pair].pulse.stamp - bank_state_i.swap_stamp;
+    assign record_bank[pair] = distance <= since_swap ? bank_new : !bank_new;
+    assign stamp_bank[pair]  = bank_state_i.draining && lead >= HALF ? !bank_state_i.active :
+                                                                       bank_state_i.active;
   end
 
   // ==========================================================================
@@ -221,6 +290,9 @@ module cm_formal_checker
   logic [  STAMP_W-1:0] watch_hold_q;
   logic [  STAMP_W-1:0] watch_issue_q;
   class_e               watch_class_q;
+  logic                 watch_bank_q;
+  logic [  BOUND_W-1:0] watch_trees;
+  logic [  BOUND_W-1:0] watch_engine_time;
   logic [  AHEAD_W-1:0] ahead_q;
   logic [  AHEAD_W-1:0] flight_q;
   logic                 watch_pending;
@@ -247,6 +319,8 @@ module cm_formal_checker
   assign watch_lead         = watch_release_time - cycle_i;
   assign watch_held_for     = cycle_i - watch_hold_q;
   assign watch_issued_for   = cycle_i - watch_issue_q;
+  assign watch_trees        = bank_trees[watch_bank_q];
+  assign watch_engine_time  = watch_trees - 1 + BOUND_W'(ENGINE_DEPTH);
 
   always_comb begin
     tag_load = 1'b0;
@@ -259,12 +333,15 @@ module cm_formal_checker
   assign watch_idle_o = watch_q == WATCH_IDLE;
 
   logic [STAMP_W-1:0] watch_record_stamp;
+  logic               watch_record_bank;
 
   always_comb begin
     watch_record_stamp = '0;
+    watch_record_bank  = 1'b0;
     for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
       if (feat_arb_record_i[pair].valid && feat_arb_record_i[pair].pulse.seq[0]) begin
         watch_record_stamp = feat_arb_record_i[pair].pulse.stamp;
+        watch_record_bank  = stamp_bank[pair];
       end
     end
   end
@@ -300,6 +377,7 @@ module cm_formal_checker
   always_ff @(posedge clk_i) begin
     if (watch_pick) begin
       watch_stamp_q <= watch_record_stamp;
+      watch_bank_q  <= watch_record_bank;
       watch_hold_q  <= cycle_i;
     end
     if (watch_q == WATCH_HELD && watch_issue) begin
@@ -353,6 +431,32 @@ module cm_formal_checker
   assign queue_two    = queue_push_i[watch_channel_i] && queue_head_valid_i[watch_channel_i];
   assign watch_wrap   = watch_q == WATCH_QUEUED && cycle_i == '0;
 
+  logic bank_mixed;
+  logic bank_back_to_back;
+  logic bank_hold_old;
+  logic bank_hold_new;
+  logic bank_swap_back;
+  logic bank_unused;
+
+  always_comb begin
+    bank_hold_old = 1'b0;
+    bank_hold_new = 1'b0;
+    for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+      if (feat_arb_record_i[pair].valid && bank_state_i.draining) begin
+        if (record_bank[pair] == bank_state_i.active) bank_hold_new = 1'b1;
+        else bank_hold_old = 1'b1;
+      end
+    end
+  end
+
+  assign bank_mixed        = arb_tree_issue_i.valid &&
+                             (engine_valid_i & (engine_bank_i ^ {ENGINE_DEPTH{arb_tree_issue_i.bank}})) != '0;
+  assign bank_back_to_back = arb_tree_issue_i.valid && arb_tree_issue_i.first && prev_valid_q &&
+                             prev_last_q && issue_trees != prev_trees;
+  assign bank_swap_back    = swap_edge_i && bank_new_q;
+  assign bank_unused       = !arb_tree_issue_i.valid || arb_tree_issue_i.bank == bank_state_i.active ||
+                             bank_state_i.draining;
+
 `ifdef FORMAL
   // ==========================================================================
   // Proof environment
@@ -360,7 +464,8 @@ module cm_formal_checker
   // Reset is asserted in the first cycle only. Configuration is stable.
   logic first_q = 1'b1;
 
-  logic [TREE_COUNT_W-1:0]                tree_count_q;
+  logic [TREE_COUNT_W-1:0]                tree_max_q;
+  logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count_q;
   logic [   LATENCY_W-1:0]                latency_q;
   logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay_q;
   logic [     STAMP_W-1:0]                cycle_start_q;
@@ -368,6 +473,7 @@ module cm_formal_checker
 
   always_ff @(posedge clk_i) begin
     first_q         <= 1'b0;
+    tree_max_q      <= tree_max_i;
     tree_count_q    <= tree_count_i;
     latency_q       <= latency_i;
     feature_delay_q <= feature_delay_i;
@@ -378,6 +484,7 @@ module cm_formal_checker
   always_comb begin
     assume (rst_ni == !first_q);
     if (!first_q) begin
+      assume (tree_max_i == tree_max_q);
       assume (tree_count_i == tree_count_q);
       assume (latency_i == latency_q);
       assume (feature_delay_i == feature_delay_q);
@@ -387,17 +494,21 @@ module cm_formal_checker
 `ifndef FIXED_LATENCY
     assume (trees >= 1 && trees <= BOUND_W'(TREE_LIMIT));
 `endif
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      assume (bank_trees[bank] >= 1 && bank_trees[bank] <= trees);
+    end
 `ifdef LATENCY_SLACK
     // Bounded runs fix F(ch) and L, so that a release falls inside the depth
     // and the solver is not left to bound free sums
     assume (latency == latency_min[0] + BOUND_W'(`LATENCY_SLACK));
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
-      assume (feature_delay_i[ch] == '0);
+      assume (feature_delay_i[ch] == LATENCY_W'(DELAY_MIN));
     end
 `endif
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
 `ifndef FIXED_LATENCY
       assume (latency >= latency_min[ch]);
+      assume (feature_delay_i[ch] >= LATENCY_W'(DELAY_MIN));
 `endif
       if (slot_load_i[ch]) assume (BOUND_W'(gap_q[ch]) >= spacing);
     end
@@ -428,7 +539,9 @@ module cm_formal_checker
   // fails the run instead of leaving it vacuous
   ap_fixed_setting :
   assert property (@(posedge clk_i) !rst_ni ||
-                   (trees >= 1 && trees <= BOUND_W'(TREE_LIMIT) && latency == latency_min[0]));
+                   (trees >= 1 && trees <= BOUND_W'(TREE_LIMIT) && latency == latency_min[0] &&
+                    bank_trees[0] >= 1 && bank_trees[0] <= trees &&
+                    bank_trees[1] >= 1 && bank_trees[1] <= trees));
 `endif
 
 `ifndef SKIP_ARB
@@ -461,14 +574,15 @@ module cm_formal_checker
                    !(arb_tree_issue_i.valid && arb_tree_issue_i.first) || prev_grant_q);
   ap_last_at_count :
   assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
-                   arb_tree_issue_i.last == (BOUND_W'(arb_tree_issue_i.tree) == trees - 1));
+                   arb_tree_issue_i.last == (BOUND_W'(arb_tree_issue_i.tree) == issue_trees - 1));
   ap_turn_continues :
   assert property (@(posedge clk_i) !rst_ni || !prev_valid_q || prev_last_q ||
                    (arb_tree_issue_i.valid && !arb_tree_issue_i.first &&
                     arb_tree_issue_i.tree == prev_tree_q + TREE_W'(1) &&
                     arb_tree_issue_i.pulse.channel == prev_channel_q &&
                     arb_tree_issue_i.pulse.stamp == prev_stamp_q &&
-                    arb_tree_issue_i.pulse.seq[0] == prev_tag_q));
+                    arb_tree_issue_i.pulse.seq[0] == prev_tag_q &&
+                    arb_tree_issue_i.bank == prev_bank_q));
   ap_turn_starts :
   assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
                    arb_tree_issue_i.first || (prev_valid_q && !prev_last_q));
@@ -482,18 +596,21 @@ module cm_formal_checker
                    (watch_q == WATCH_HELD &&
                     arb_tree_issue_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
                     arb_tree_issue_i.pulse.stamp == watch_stamp_q));
+  ap_watch_bank :
+  assert property (@(posedge clk_i) !rst_ni || !watch_issue || arb_tree_issue_i.bank == watch_bank_q);
   ap_watch_wait :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_HELD ||
                    BOUND_W'(watch_held_for) <= wait_bound + 1);
   ap_watch_engine :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_ENGINE ||
-                   BOUND_W'(watch_issued_for) <= engine_time);
+                   BOUND_W'(watch_issued_for) <= watch_engine_time);
   ap_watch_decision :
   assert property (@(posedge clk_i) !rst_ni || !watch_decision ||
                    (watch_q == WATCH_ENGINE &&
                     tree_rel_decision_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
                     tree_rel_decision_i.pulse.stamp == watch_stamp_q &&
-                    BOUND_W'(watch_issued_for) == engine_time));
+                    tree_rel_decision_i.bank == watch_bank_q &&
+                    BOUND_W'(watch_issued_for) == watch_engine_time));
 `endif
 
 `ifndef SKIP_RELEASE
@@ -513,6 +630,10 @@ module cm_formal_checker
   assert property (@(posedge clk_i) !rst_ni || !(tree_rel_decision_i.valid && late_i));
   ap_late_flag :
   assert property (@(posedge clk_i) !rst_ni || !rel_regs_late_i);
+
+  // A bank is reloaded only while standby, so no tree may read one
+  ap_standby_unused :
+  assert property (@(posedge clk_i) !rst_ni || bank_unused);
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_queue_proof
     ap_no_overflow :
     assert property (@(posedge clk_i) !rst_ni || !queue_push_i[ch] || queue_ready_i[ch]);
@@ -539,7 +660,7 @@ module cm_formal_checker
 
   ah_issue_tree :
   assert property (@(posedge clk_i) !rst_ni || !arb_tree_issue_i.valid ||
-                   BOUND_W'(arb_tree_issue_i.tree) < trees);
+                   BOUND_W'(arb_tree_issue_i.tree) < issue_trees);
   ah_issue_idle :
   assert property (@(posedge clk_i) !rst_ni || arb_tree_issue_i.valid ||
                    (!arb_tree_issue_i.first && !arb_tree_issue_i.last));
@@ -565,20 +686,51 @@ module cm_formal_checker
     ah_watch_token :
     assert property (@(posedge clk_i) !rst_ni || !(engine_valid_i[stage] && engine_tag_i[stage]) ||
                      (engine_channel_i[stage] == CHANNEL_W'(watch_channel_i) &&
-                      engine_stamp_i[stage] == watch_stamp_q));
+                      engine_stamp_i[stage] == watch_stamp_q &&
+                      engine_bank_i[stage] == watch_bank_q));
     ah_watch_line :
     assert property (@(posedge clk_i) !rst_ni ||
                      (engine_valid_i[stage] && engine_tag_i[stage]) ==
                      (watch_q == WATCH_ENGINE &&
-                      BOUND_W'(watch_issued_for) == trees + BOUND_W'(stage)));
+                      BOUND_W'(watch_issued_for) == watch_trees + BOUND_W'(stage)));
   end
 
   ah_watch_turn :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WATCH_ENGINE ||
-                   BOUND_W'(watch_issued_for) >= trees ||
+                   BOUND_W'(watch_issued_for) >= watch_trees ||
                    (arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0] &&
+                    arb_tree_issue_i.bank == watch_bank_q &&
                     BOUND_W'(arb_tree_issue_i.tree) == BOUND_W'(watch_issued_for)));
 
+
+`endif
+
+`ifndef SKIP_SWAP
+  // ==========================================================================
+  // Bank choice
+  // ==========================================================================
+  // The stamp rule gives every record the bank of its trigger edge. The
+  // assertions below it tie the reference to the swap pipeline.
+  for (genvar pair = 0; pair < NUM_CHAN / 2; pair++) begin : g_stamp_rule
+    ap_stamp_rule :
+    assert property (@(posedge clk_i) !rst_ni || !feat_arb_record_i[pair].valid ||
+                     stamp_bank[pair] == record_bank[pair]);
+  end
+
+  ah_swap_bank :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   bank_new_q == (bank_state_i.active ^ (swap_stage_i != '0)));
+  ah_swap_stage :
+  assert property (@(posedge clk_i) !rst_ni || swap_stage_i == '0 ||
+                   ((swap_stage_i & (swap_stage_i - 1'b1)) == '0 && !bank_state_i.draining &&
+                    BOUND_W'(since_swap_q) == BOUND_W'(swap_stage_i[1]) + 1));
+  ah_swap_drain :
+  assert property (@(posedge clk_i) !rst_ni || !bank_state_i.draining ||
+                   (BOUND_W'(since_swap_q) + BOUND_W'(drain_count_i) == latency + BOUND_W'(SWAP_DELAY) &&
+                    drain_count_i != '0 && bank_state_i.swap_stamp == cycle_i - since_swap_q));
+  ah_swap_settled :
+  assert property (@(posedge clk_i) !rst_ni || bank_state_i.draining || swap_stage_i != '0 ||
+                   BOUND_W'(since_swap_q) >= delay_max + BOUND_W'(AGE_MAX));
 `endif
 
   // ==========================================================================
@@ -607,6 +759,18 @@ module cm_formal_checker
   cover property (@(posedge clk_i) rst_ni && queue_two);
   cp_wrap :
   cover property (@(posedge clk_i) rst_ni && watch_wrap);
+  cp_bank_mixed :
+  cover property (@(posedge clk_i) rst_ni && bank_mixed);
+  cp_bank_back_to_back :
+  cover property (@(posedge clk_i) rst_ni && bank_back_to_back);
+  cp_bank_hold_old :
+  cover property (@(posedge clk_i) rst_ni && bank_hold_old);
+  cp_bank_hold_new :
+  cover property (@(posedge clk_i) rst_ni && bank_hold_new);
+  cp_bank_drain_end :
+  cover property (@(posedge clk_i) rst_ni && drain_end_i);
+  cp_bank_swap_back :
+  cover property (@(posedge clk_i) rst_ni && bank_swap_back);
 
 `else
   // ==========================================================================
@@ -615,15 +779,24 @@ module cm_formal_checker
   // The testbench must keep to the proof environment, so it is checked here
   am_config_stable :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-    $stable({tree_count_i, latency_i, feature_delay_i, cycle_start_i, watch_channel_i}));
+    $stable({tree_max_i, tree_count_i, latency_i, feature_delay_i, cycle_start_i, watch_channel_i}));
 
-  am_tree_count :
+  am_tree_max :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     trees >= 1 && trees <= BOUND_W'(MAX_TREES));
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_environment
+    am_tree_count :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_trees[bank] >= 1 && bank_trees[bank] <= trees);
+  end
 
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_environment
     am_latency :
     assume property (@(posedge clk_i) disable iff (!rst_ni) latency >= latency_min[ch]);
+
+    am_feature_delay :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) feature_delay_i[ch] >= LATENCY_W'(DELAY_MIN));
 
     am_spacing :
     assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -674,7 +847,7 @@ module cm_formal_checker
 
   as_last_at_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    arb_tree_issue_i.valid |-> arb_tree_issue_i.last == (BOUND_W'(arb_tree_issue_i.tree) == trees - 1));
+    arb_tree_issue_i.valid |-> arb_tree_issue_i.last == (BOUND_W'(arb_tree_issue_i.tree) == issue_trees - 1));
 
   as_turn_continues :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -682,7 +855,7 @@ module cm_formal_checker
       arb_tree_issue_i.valid && !arb_tree_issue_i.first &&
       arb_tree_issue_i.tree == $past(arb_tree_issue_i.tree) + TREE_W'(1) &&
       $stable(arb_tree_issue_i.pulse.channel) && $stable(arb_tree_issue_i.pulse.stamp) &&
-      $stable(arb_tree_issue_i.pulse.seq[0]));
+      $stable(arb_tree_issue_i.pulse.seq[0]) && $stable(arb_tree_issue_i.bank));
 
   as_turn_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -700,20 +873,25 @@ module cm_formal_checker
       arb_tree_issue_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
       arb_tree_issue_i.pulse.stamp == watch_stamp_q);
 
+  as_watch_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_issue |-> arb_tree_issue_i.bank == watch_bank_q);
+
   as_watch_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     watch_q == WATCH_HELD |-> BOUND_W'(watch_held_for) <= wait_bound + 1);
 
   as_watch_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    watch_q == WATCH_ENGINE |-> BOUND_W'(watch_issued_for) <= engine_time);
+    watch_q == WATCH_ENGINE |-> BOUND_W'(watch_issued_for) <= watch_engine_time);
 
   as_watch_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     watch_decision |-> watch_q == WATCH_ENGINE &&
       tree_rel_decision_i.pulse.channel == CHANNEL_W'(watch_channel_i) &&
       tree_rel_decision_i.pulse.stamp == watch_stamp_q &&
-      BOUND_W'(watch_issued_for) == engine_time);
+      tree_rel_decision_i.bank == watch_bank_q &&
+      BOUND_W'(watch_issued_for) == watch_engine_time);
 
   as_no_phantom :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_strobe |-> flight_q != '0);
@@ -735,6 +913,9 @@ module cm_formal_checker
 
   as_late_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_regs_late_i);
+
+  as_standby_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_unused);
 
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_queue_sim
     as_no_overflow :
@@ -760,7 +941,7 @@ module cm_formal_checker
 
   as_issue_tree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    arb_tree_issue_i.valid |-> BOUND_W'(arb_tree_issue_i.tree) < trees);
+    arb_tree_issue_i.valid |-> BOUND_W'(arb_tree_issue_i.tree) < issue_trees);
 
   as_issue_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -801,19 +982,46 @@ module cm_formal_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       engine_valid_i[stage] && engine_tag_i[stage] |->
         engine_channel_i[stage] == CHANNEL_W'(watch_channel_i) &&
-        engine_stamp_i[stage] == watch_stamp_q);
+        engine_stamp_i[stage] == watch_stamp_q && engine_bank_i[stage] == watch_bank_q);
 
     as_watch_line :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (engine_valid_i[stage] && engine_tag_i[stage]) ==
-        (watch_q == WATCH_ENGINE && BOUND_W'(watch_issued_for) == trees + BOUND_W'(stage)));
+        (watch_q == WATCH_ENGINE && BOUND_W'(watch_issued_for) == watch_trees + BOUND_W'(stage)));
   end
 
   as_watch_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    watch_q == WATCH_ENGINE && BOUND_W'(watch_issued_for) < trees |->
+    watch_q == WATCH_ENGINE && BOUND_W'(watch_issued_for) < watch_trees |->
       arb_tree_issue_i.valid && arb_tree_issue_i.pulse.seq[0] &&
+      arb_tree_issue_i.bank == watch_bank_q &&
       BOUND_W'(arb_tree_issue_i.tree) == BOUND_W'(watch_issued_for));
+
+  for (genvar pair = 0; pair < NUM_CHAN / 2; pair++) begin : g_stamp_rule_sim
+    as_stamp_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      feat_arb_record_i[pair].valid |-> stamp_bank[pair] == record_bank[pair]);
+  end
+
+  as_swap_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bank_new_q == (bank_state_i.active ^ (swap_stage_i != '0)));
+
+  as_swap_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    swap_stage_i != '0 |-> $onehot(swap_stage_i) && !bank_state_i.draining &&
+      BOUND_W'(since_swap_q) == BOUND_W'(swap_stage_i[1]) + 1);
+
+  as_swap_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bank_state_i.draining |->
+      BOUND_W'(since_swap_q) + BOUND_W'(drain_count_i) == latency + BOUND_W'(SWAP_DELAY) &&
+      drain_count_i != '0 && bank_state_i.swap_stamp == cycle_i - since_swap_q);
+
+  as_swap_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !bank_state_i.draining && swap_stage_i == '0 |->
+      BOUND_W'(since_swap_q) >= delay_max + BOUND_W'(AGE_MAX));
 
   // ==========================================================================
   // Reachability
@@ -847,6 +1055,24 @@ module cm_formal_checker
   cs_wrap :
   cover property (@(posedge clk_i) disable iff (!rst_ni) watch_wrap);
 
+  cs_bank_mixed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_mixed);
+
+  cs_bank_back_to_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_back_to_back);
+
+  cs_bank_hold_old :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_hold_old);
+
+  cs_bank_hold_new :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_hold_new);
+
+  cs_bank_drain_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drain_end_i);
+
+  cs_bank_swap_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bank_swap_back);
+
   // ==========================================================================
   // Cover hit counts
   // ==========================================================================
@@ -863,6 +1089,12 @@ module cm_formal_checker
   int unsigned hits_watch_behind;
   int unsigned hits_queue_two;
   int unsigned hits_wrap;
+  int unsigned hits_bank_mixed;
+  int unsigned hits_bank_back_to_back;
+  int unsigned hits_bank_hold_old;
+  int unsigned hits_bank_hold_new;
+  int unsigned hits_bank_drain_end;
+  int unsigned hits_bank_swap_back;
 
   initial begin
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
@@ -878,6 +1110,12 @@ module cm_formal_checker
     hits_watch_behind   = 0;
     hits_queue_two      = 0;
     hits_wrap           = 0;
+    hits_bank_mixed        = 0;
+    hits_bank_back_to_back = 0;
+    hits_bank_hold_old     = 0;
+    hits_bank_hold_new     = 0;
+    hits_bank_drain_end    = 0;
+    hits_bank_swap_back    = 0;
   end
 
   always @(posedge clk_i) begin
@@ -895,6 +1133,12 @@ module cm_formal_checker
       if (watch_behind) hits_watch_behind++;
       if (queue_two) hits_queue_two++;
       if (watch_wrap) hits_wrap++;
+      if (bank_mixed) hits_bank_mixed++;
+      if (bank_back_to_back) hits_bank_back_to_back++;
+      if (bank_hold_old) hits_bank_hold_old++;
+      if (bank_hold_new) hits_bank_hold_new++;
+      if (drain_end_i) hits_bank_drain_end++;
+      if (bank_swap_back) hits_bank_swap_back++;
     end
   end
 

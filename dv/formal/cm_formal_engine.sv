@@ -11,16 +11,19 @@ module cm_formal_engine
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [TREE_COUNT_W-1:0]               cfg_tree_count_i,
-    input logic [   LATENCY_W-1:0]               cfg_latency_i,
+    input logic [TREE_COUNT_W-1:0]                cfg_tree_max_i,
+    input logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] cfg_tree_count_i,
+    input logic [   LATENCY_W-1:0]                cfg_latency_i,
     input logic [    NUM_CHAN-1:0][LATENCY_W-1:0] cfg_feature_delay_i,
-    input logic [     STAMP_W-1:0]               cfg_cycle_start_i,
-    input logic [      CHAN_W-1:0]               cfg_watch_channel_i,
+    input logic [     STAMP_W-1:0]                cfg_cycle_start_i,
+    input logic [      CHAN_W-1:0]                cfg_watch_channel_i,
 
     input logic   [NUM_CHAN/2-1:0] env_record_valid_i,
     input logic   [NUM_CHAN/2-1:0] env_record_odd_i,
     input logic   [NUM_CHAN/2-1:0] env_record_age_two_i,
     input logic   [NUM_CHAN/2-1:0] env_record_tag_i,
+    input logic                    env_swap_i,
+    input logic                    env_drain_end_i,
     input class_e                  env_tree_class_i,
 
     output logic [NUM_CHAN-1:0] rel_out_neutron_o,
@@ -30,25 +33,38 @@ module cm_formal_engine
     output logic                watch_idle_o
 );
 
+  // F(ch) is at least 104 in the block. The proofs go down to SWAP_DELAY - 1,
+  // the least value at which every pulse is held SWAP_DELAY edges or more
+  // after its trigger, which the bank choice at holding relies on.
+  localparam int unsigned DELAY_MIN = SWAP_DELAY - 1;
+
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Bounded runs fix T, L and the cycle start as constants, and F(ch) at 0, so
-  // that synthesis folds them into the logic
-  logic [TREE_COUNT_W-1:0]                tree_count;
-  logic [   LATENCY_W-1:0]                latency;
-  logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay;
-  logic [     STAMP_W-1:0]                cycle_start;
+  // Bounded runs fix T_max, L and the cycle start as constants, and F(ch) at
+  // its least value, so that synthesis folds them into the logic. They also
+  // fix T_b, bank 0 at T_max and bank 1 at FIXED_TREES_1.
+  logic [TREE_COUNT_W-1:0]                 tree_max;
+  logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count;
+  logic [   LATENCY_W-1:0]                 latency;
+  logic [    NUM_CHAN-1:0][LATENCY_W-1:0]  feature_delay;
+  logic [     STAMP_W-1:0]                 cycle_start;
 
 `ifdef FIXED_TREES
-  assign tree_count = TREE_COUNT_W'(`FIXED_TREES);
+  assign tree_max = TREE_COUNT_W'(`FIXED_TREES);
+`else
+  assign tree_max = cfg_tree_max_i;
+`endif
+
+`ifdef FIXED_TREES_1
+  assign tree_count = {TREE_COUNT_W'(`FIXED_TREES_1), TREE_COUNT_W'(`FIXED_TREES)};
 `else
   assign tree_count = cfg_tree_count_i;
 `endif
 
 `ifdef FIXED_LATENCY
   assign latency       = LATENCY_W'(`FIXED_LATENCY);
-  assign feature_delay = '0;
+  assign feature_delay = {NUM_CHAN{LATENCY_W'(DELAY_MIN)}};
 `else
   assign latency       = cfg_latency_i;
   assign feature_delay = cfg_feature_delay_i;
@@ -85,12 +101,88 @@ module cm_formal_engine
 
   assign global_cfg = '{
           run: 1'b1,
-          tree_max: tree_count,
-          tree_count: {tree_count, tree_count},
+          tree_max: tree_max,
+          tree_count: tree_count,
           base_score: '0,
           latency: latency,
           sync_value: '0
       };
+
+  // ==========================================================================
+  // Bank state
+  // ==========================================================================
+  // Stand-in for the swap pipeline of cm_regs. A requested swap edge is taken
+  // only while the other bank is standby and no swap is pending, and it is
+  // seen by cm_arb from e_s + SWAP_DELAY. The drain lasts L edges.
+  logic [SWAP_DELAY-2:0] swap_stage_q;
+  logic                  active_q;
+  logic                  draining_q;
+  logic                  drained_q;
+  logic [ STAMP_W-1:0]   swap_stamp_q;
+  logic [LATENCY_W-1:0]  drain_count_q;
+  logic                  swap_ready;
+  logic                  swap_edge;
+  logic                  swap_fire;
+  logic                  path_idle;
+  logic                  drain_end;
+  logic [LATENCY_W-1:0]  delay_max;
+  bank_state_t           bank_state;
+  logic                  arb_regs_busy;
+
+  assign swap_ready = swap_stage_q == '0 && !draining_q && drained_q;
+  assign swap_edge  = env_swap_i && swap_ready;
+  assign swap_fire  = swap_stage_q[SWAP_DELAY-2];
+
+  always_comb begin
+    delay_max = '0;
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      if (feature_delay[ch] > delay_max) delay_max = feature_delay[ch];
+    end
+  end
+
+  // The drain ends early at an edge y only when the slots and the engine are
+  // empty, no record is held at y and y >= e_s + max F(ch) + 1. Every pulse
+  // held after y then has its trigger at or after e_s, as STATUS.IDLE
+  // guarantees in the block. The release queues are left out, because
+  // nothing after the engine reads the bank, and so that cm_rel stays out of
+  // the cone of the arbitration proof.
+  logic record_any;
+
+  always_comb begin
+    record_any = 1'b0;
+    for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
+      if (env_record_valid_i[pair]) record_any = 1'b1;
+    end
+  end
+
+  assign path_idle = !record_any && !arb_regs_busy && u_tree.valid_q == '0;
+  assign drain_end = env_drain_end_i && draining_q && path_idle &&
+                     32'(drain_count_q) + 32'(delay_max) <= 32'(latency) + 32'(SWAP_DELAY - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_stage_q  <= '0;
+      active_q      <= 1'b0;
+      draining_q    <= 1'b0;
+      drained_q     <= 1'b1;
+      swap_stamp_q  <= '0;
+      drain_count_q <= '0;
+    end else begin
+      swap_stage_q <= {swap_stage_q[SWAP_DELAY-3:0], swap_edge};
+      drained_q    <= !draining_q;
+      if (swap_fire) begin
+        active_q      <= !active_q;
+        draining_q    <= 1'b1;
+        swap_stamp_q  <= cycle - STAMP_W'(SWAP_DELAY - 1);
+        drain_count_q <= latency;
+      end else if (draining_q) begin
+        drain_count_q <= drain_count_q - LATENCY_W'(1);
+        if (drain_count_q == LATENCY_W'(1) || drain_end) draining_q <= 1'b0;
+      end
+    end
+  end
+
+  assign bank_state = '{active: active_q, draining: draining_q, swap_stamp: swap_stamp_q};
 
   // ==========================================================================
   // Feature records
@@ -120,7 +212,6 @@ module cm_formal_engine
   // ==========================================================================
   tree_issue_t  arb_tree_issue;
   engine_stat_t arb_regs_stat;
-  logic         arb_regs_busy;
 
   cm_arb #(
       .NUM_CHAN(NUM_CHAN)
@@ -129,7 +220,7 @@ module cm_formal_engine
       .rst_ni           (rst_ni),
       .feat_arb_record_i(feat_arb_record),
       .regs_arb_global_i(global_cfg),
-      .regs_arb_bank_i  ('{active: 1'b0, draining: 1'b0, swap_stamp: '0}),
+      .regs_arb_bank_i  (bank_state),
       .arb_tree_issue_o (arb_tree_issue),
       .arb_regs_stat_o  (arb_regs_stat),
       .arb_regs_busy_o  (arb_regs_busy)
@@ -178,11 +269,13 @@ module cm_formal_engine
   logic [NUM_CHAN-1:0][STAMP_W-1:0] queue_head_time;
 
   logic [ENGINE_DEPTH-1:0]                engine_tag;
+  logic [ENGINE_DEPTH-1:0]                engine_bank;
   logic [ENGINE_DEPTH-1:0][CHANNEL_W-1:0] engine_channel;
   logic [ENGINE_DEPTH-1:0][  STAMP_W-1:0] engine_stamp;
 
   for (genvar stage = 0; stage < ENGINE_DEPTH; stage++) begin : g_line
     assign engine_tag[stage]     = u_tree.token_q[stage].tag;
+    assign engine_bank[stage]    = u_tree.token_q[stage].bank;
     assign engine_channel[stage] = u_tree.token_q[stage].channel;
     assign engine_stamp[stage]   = u_tree.token_q[stage].stamp;
   end
@@ -199,11 +292,17 @@ module cm_formal_engine
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cycle_i            (cycle),
+      .tree_max_i         (tree_max),
       .tree_count_i       (tree_count),
       .latency_i          (latency),
       .feature_delay_i    (feature_delay),
       .cycle_start_i      (cycle_start),
       .watch_channel_i    (cfg_watch_channel_i),
+      .swap_edge_i        (swap_edge),
+      .drain_end_i        (drain_end),
+      .drain_count_i      (drain_count_q),
+      .swap_stage_i       (swap_stage_q),
+      .bank_state_i       (bank_state),
       .feat_arb_record_i  (feat_arb_record),
       .slot_load_i        (u_arb.slot_load),
       .slot_grant_i       (u_arb.slot_grant),
@@ -217,6 +316,7 @@ module cm_formal_engine
       .tree_rel_decision_i(tree_rel_decision),
       .engine_valid_i     (u_tree.valid_q),
       .engine_tag_i       (engine_tag),
+      .engine_bank_i      (engine_bank),
       .engine_channel_i   (engine_channel),
       .engine_stamp_i     (engine_stamp),
       .queue_push_i       (u_rel.queue_push),

@@ -20,6 +20,7 @@ module cm_formal_tree
     class_e                class_id;
     logic [CHANNEL_W-1:0]  channel;
     logic [STAMP_W-1:0]    stamp;
+    logic                  bank;
     logic                  tag;
   } token_t;
 
@@ -34,6 +35,7 @@ module cm_formal_tree
           class_id: env_tree_class_i,
           channel: arb_tree_issue_i.pulse.channel,
           stamp: arb_tree_issue_i.pulse.stamp,
+          bank: arb_tree_issue_i.bank,
           tag: arb_tree_issue_i.pulse.seq[0]
       };
 
@@ -56,6 +58,7 @@ module cm_formal_tree
     tree_rel_decision_o               = '0;
     tree_rel_decision_o.valid         = valid_q[ENGINE_DEPTH-1];
     tree_rel_decision_o.class_id      = token_q[ENGINE_DEPTH-1].class_id;
+    tree_rel_decision_o.bank          = token_q[ENGINE_DEPTH-1].bank;
     tree_rel_decision_o.pulse.channel = token_q[ENGINE_DEPTH-1].channel;
     tree_rel_decision_o.pulse.stamp   = token_q[ENGINE_DEPTH-1].stamp;
     tree_rel_decision_o.pulse.seq     = SEQ_W'(token_q[ENGINE_DEPTH-1].tag);

@@ -4,6 +4,7 @@
 
 [tasks]
 arb
+swap
 release_t1 release
 release_t2 release
 release_t3 release
@@ -14,6 +15,8 @@ cover_queue cover
 [options]
 arb: mode prove
 arb: depth 14
+swap: mode prove
+swap: depth 4
 release: mode bmc
 release_t1: depth 39
 release_t2: depth 43
@@ -25,21 +28,23 @@ cover_queue: depth 44
 
 [engines]
 arb: smtbmc yices
+swap: smtbmc yices
 release: abc bmc3
 cover: smtbmc yices
 
 [script]
-arb: read_slang -D FORMAL -D SKIP_RELEASE --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-release_t1: read_slang -D FORMAL -D FIXED_TREES=1 -D FIXED_LATENCY=37 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-release_t2: read_slang -D FORMAL -D FIXED_TREES=2 -D FIXED_LATENCY=41 -D CYCLE_START=8156 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-release_t3: read_slang -D FORMAL -D FIXED_TREES=3 -D FIXED_LATENCY=46 -D CYCLE_START=8150 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-cover_arb: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D LATENCY_SLACK=0 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-cover_release: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D FIXED_TREES=1 -D FIXED_LATENCY=37 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-cover_queue: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D COVER_FOCUS -D FIXED_TREES=2 -D FIXED_LATENCY=41 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+swap: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+release_t1: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+release_t2: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=2 -D FIXED_TREES_1=1 -D FIXED_LATENCY=43 -D CYCLE_START=8156 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+release_t3: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=3 -D FIXED_TREES_1=1 -D FIXED_LATENCY=48 -D CYCLE_START=8150 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+cover_arb: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D LATENCY_SLACK=0 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+cover_release: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+cover_queue: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D COVER_FOCUS -D FIXED_TREES=2 -D FIXED_TREES_1=2 -D FIXED_LATENCY=43 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
 prep -top cm_formal_engine
 cover_arb: chformal -cover -remove */u_checker.g_cover[*].cp_release */u_checker.cp_same_edge */u_checker.cp_watch_* */u_checker.cp_queue_two */u_checker.cp_wrap
-cover_release: chformal -cover -remove */u_checker.g_cover[*].cp_grant_at_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_watch_behind */u_checker.cp_queue_two
-cover_queue: chformal -cover -remove */u_checker.g_cover[*].cp_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_same_edge */u_checker.cp_wrap */u_checker.cp_watch_done
+cover_release: chformal -cover -remove */u_checker.g_cover[*].cp_grant_at_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_watch_behind */u_checker.cp_queue_two */u_checker.cp_bank_*
+cover_queue: chformal -cover -remove */u_checker.g_cover[*].cp_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_same_edge */u_checker.cp_wrap */u_checker.cp_watch_done */u_checker.cp_bank_*
 release: chformal -assert -assert2assume */u_checker.g_wait_proof* */u_checker.ap_no_bubble */u_checker.ap_one_grant */u_checker.ap_grant_issues */u_checker.ap_first_from_grant */u_checker.ap_last_at_count */u_checker.ap_turn_* */u_checker.ap_watch_held */u_checker.ap_watch_issue */u_checker.ap_watch_wait */u_checker.ap_watch_engine */u_checker.ap_watch_decision */u_checker.ah_* */u_checker.g_line* */u_checker.g_gap_age*
 
 [files]

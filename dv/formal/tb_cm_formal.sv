@@ -12,7 +12,8 @@ module tb_cm_formal;
 
   logic                                   clk;
   logic                                   rst_n;
-  logic [TREE_COUNT_W-1:0]                tree_count;
+  logic [TREE_COUNT_W-1:0]                tree_max;
+  logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count;
   logic [   LATENCY_W-1:0]                latency;
   logic [    NUM_CHAN-1:0][LATENCY_W-1:0] feature_delay;
   logic [     STAMP_W-1:0]                cycle_start;
@@ -21,6 +22,8 @@ module tb_cm_formal;
   logic [  NUM_CHAN/2-1:0]                record_odd;
   logic [  NUM_CHAN/2-1:0]                record_age_two;
   logic [  NUM_CHAN/2-1:0]                record_tag;
+  logic                                   swap;
+  logic                                   drain_end;
   class_e                                 tree_class;
   logic [    NUM_CHAN-1:0]                neutron;
   logic [    NUM_CHAN-1:0]                gamma;
@@ -33,6 +36,7 @@ module tb_cm_formal;
   ) u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
+      .cfg_tree_max_i      (tree_max),
       .cfg_tree_count_i    (tree_count),
       .cfg_latency_i       (latency),
       .cfg_feature_delay_i (feature_delay),
@@ -42,6 +46,8 @@ module tb_cm_formal;
       .env_record_odd_i    (record_odd),
       .env_record_age_two_i(record_age_two),
       .env_record_tag_i    (record_tag),
+      .env_swap_i          (swap),
+      .env_drain_end_i     (drain_end),
       .env_tree_class_i    (tree_class),
       .rel_out_neutron_o   (neutron),
       .rel_out_gamma_o     (gamma),
@@ -67,23 +73,29 @@ module tb_cm_formal;
   int unsigned spacing;
   int unsigned delay_max;
   int unsigned load_percent;
+  logic        full_bank;
 
   task automatic pick_settings(input int unsigned run);
     int unsigned latency_min;
     int unsigned dead_time;
-    // T = 1, 2 and 3 twice each, where the wait covers are met, then any T
+    // T_max = 1, 2 and 3 twice each, where the wait covers are met, then any
+    // T_max. One bank takes T_max and the other any count up to it, except in
+    // the first three runs, which keep both at T_max and L near L_min.
     trees       = run < 6 ? run % 3 + 1 : $urandom_range(64, 1);
     wait_bound  = (NUM_CHAN - 1) * trees + ((trees > 2) ? trees - 1 : 1);
-    delay_max   = $urandom_range(3) == 0 ? 612 : $urandom_range(20);
+    delay_max   = $urandom_range(3) == 0 ? 612 : $urandom_range(20, 2);
     latency_min = delay_max + AGE_MAX + wait_bound + trees - 1 + ENGINE_DEPTH + RELEASE_SETUP;
-    latency     = LATENCY_W'($urandom_range(2) == 0 ? $urandom_range(4095, latency_min) :
-                                                      $urandom_range(latency_min + 8, latency_min));
+    latency     = LATENCY_W'($urandom_range(2) == 0 && run >= 3 ? $urandom_range(4095, latency_min) :
+                                                                  $urandom_range(latency_min + 8, latency_min));
     dead_time   = (wait_bound + 2) / 2;
     if ((int'(latency) + 15) / 16 > dead_time) dead_time = (int'(latency) + 15) / 16;
     spacing = 2 * dead_time;
-    tree_count = TREE_COUNT_W'(trees);
+    tree_max = TREE_COUNT_W'(trees);
+    full_bank = 1'($urandom());
+    tree_count[full_bank]  = TREE_COUNT_W'(trees);
+    tree_count[!full_bank] = TREE_COUNT_W'(run < 3 ? trees : $urandom_range(trees, 1));
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
-      feature_delay[ch] = LATENCY_W'($urandom_range(delay_max));
+      feature_delay[ch] = LATENCY_W'($urandom_range(delay_max, 2));
     end
     cycle_start   = STAMP_W'($urandom());
     watch_channel = CHAN_W'($urandom());
@@ -97,11 +109,15 @@ module tb_cm_formal;
   int unsigned gap      [NUM_CHAN];
   int unsigned strobes;
   int unsigned watched;
+  int unsigned pause;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       record_valid <= '0;
       record_tag   <= '0;
+      swap         <= 1'b0;
+      drain_end    <= 1'b0;
+      pause = 0;
       for (int ch = 0; ch < NUM_CHAN; ch++) gap[ch] = spacing;
     end else begin
       logic [NUM_CHAN/2-1:0] valid;
@@ -115,11 +131,18 @@ module tb_cm_formal;
       for (int ch = 0; ch < NUM_CHAN; ch++) begin
         if (gap[ch] < spacing) gap[ch]++;
       end
+      // Records stop now and then for a little over L cycles, as when RUN is
+      // cleared, so that a drain can end early on an empty path
+      if (pause > 0) begin
+        pause--;
+      end else if ($urandom_range(4095) == 0) begin
+        pause = int'(latency) + 64;
+      end
       for (int pair = 0; pair < NUM_CHAN / 2; pair++) begin
         int unsigned ch;
         odd[pair] = 1'($urandom());
         ch = 2 * pair + odd[pair];
-        if (gap[ch] >= spacing && $urandom_range(99) < load_percent) begin
+        if (pause == 0 && gap[ch] >= spacing && $urandom_range(99) < load_percent) begin
           valid[pair] = 1'b1;
           gap[ch]     = 0;
           if (ch == int'(watch_channel) && watch_idle && !tag_taken && $urandom_range(3) == 0) begin
@@ -134,6 +157,10 @@ module tb_cm_formal;
       record_age_two <= (NUM_CHAN / 2)'($urandom());
       record_tag     <= tag;
       tree_class     <= class_e'($urandom());
+      // A swap is requested at random and taken once the other bank is
+      // standby. An early drain end is taken only when the path is empty.
+      swap           <= $urandom_range(63) == 0;
+      drain_end      <= $urandom_range(7) == 0;
     end
   end
 
@@ -169,6 +196,12 @@ module tb_cm_formal;
     report_cover("watch_behind", u_dut.u_checker.hits_watch_behind, 1'b1);
     report_cover("queue_two", u_dut.u_checker.hits_queue_two, 1'b1);
     report_cover("wrap", u_dut.u_checker.hits_wrap, 1'b1);
+    report_cover("bank_mixed", u_dut.u_checker.hits_bank_mixed, 1'b1);
+    report_cover("bank_back_to_back", u_dut.u_checker.hits_bank_back_to_back, 1'b1);
+    report_cover("bank_hold_old", u_dut.u_checker.hits_bank_hold_old, 1'b1);
+    report_cover("bank_hold_new", u_dut.u_checker.hits_bank_hold_new, 1'b1);
+    report_cover("bank_drain_end", u_dut.u_checker.hits_bank_drain_end, 1'b1);
+    report_cover("bank_swap_back", u_dut.u_checker.hits_bank_swap_back, 1'b1);
   endtask
 
   // ==========================================================================
@@ -189,7 +222,8 @@ module tb_cm_formal;
       pick_settings(run);
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
-      $display("run %0d: T %0d, L %0d, spacing %0d", run, trees, latency, spacing);
+      $display("run %0d: T_max %0d, T_b %0d and %0d, L %0d, spacing %0d", run, trees, tree_count[0],
+               tree_count[1], latency, spacing);
       repeat (CYCLES / RUNS) @(posedge clk);
     end
 
