@@ -110,7 +110,7 @@ synth: check-units
 
 # Four-channel proofs of the engine path, three tasks at a time, longest first
 SBY          ?= sby
-FORMAL_TASKS ?= release_t3 arb cover_release release_t2 cover_queue cover_arb release_t1
+FORMAL_TASKS ?= release_t3 arb cover_release release_t2 cover_queue swap cover_arb release_t1
 FORMAL_JOBS  ?= 3
 
 formal:
