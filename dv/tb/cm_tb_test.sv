@@ -1309,59 +1309,125 @@ module cm_tb_test
   // ==========================================================================
   // Selection
   // ==========================================================================
+  // Each group of tests runs in a process of its own, started by run. The
+  // simulator builds every process as one function, and one process for all
+  // tests grew too large to compile in reasonable time.
+  typedef enum int {
+    GROUP_ENGINE,
+    GROUP_RING,
+    GROUP_CAPTURE,
+    GROUP_SWAP,
+    GROUP_BANK,
+    GROUP_NONE
+  } group_e;
+
+  string  run_name;
+  group_e run_group = GROUP_NONE;
+  bit     run_done;
+  int     run_trees;
+  int     run_microseconds;
+  int     run_record_target;
+
+  function automatic group_e group_of(string name);
+    case (name)
+      "one_pair_one_tree", "random_start", "one_pair_trained", "one_pair_random",
+      "back_to_back", "all_channels_lmin", "sync_in_flight", "same_cycle_release",
+      "corner_pulses", "gate_edges", "config_while_running", "channel_select":
+      return GROUP_ENGINE;
+      "ring_full", "ring_error", "reset_under_traffic", "watermark", "sustained_rate",
+      "histogram", "baseline_step", "baseline_step_no_timeout", "tail_losses",
+      "loss_accounting", "hist_clear_race", "register_access", "histogram_edges",
+      "classification":
+      return GROUP_RING;
+      "training_capture", "capture_windows", "capture_overwrite", "capture_wait",
+      "wave_ring_full", "wave_ring_error", "wave_ring_disable", "capture_reset",
+      "idle_aw_pending", "restart_old_b", "restart_mid_entry", "capture_drain_budget",
+      "capture_capacity":
+      return GROUP_CAPTURE;
+      "bank_swap_sustained", "bank_swap_boundary", "bank_swap_histogram":
+      return GROUP_SWAP;
+      "bank_access_rules":
+      return GROUP_BANK;
+      default: return GROUP_NONE;
+    endcase
+  endfunction
+
   task automatic run(input string name);
-    int trees;
-    int microseconds;
-    int record_target;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("T=%d", trees)) trees = 0;
-    if (!$value$plusargs("us=%d", microseconds)) microseconds = 300;
+    if (!$value$plusargs("T=%d", run_trees)) run_trees = 0;
+    if (!$value$plusargs("us=%d", run_microseconds)) run_microseconds = 300;
+    if (!$value$plusargs("records=%d", run_record_target)) run_record_target = 50000;
     prng = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
     if (cm_tb.cycle_budget == 0) cm_tb.cycle_budget = 600000;
     cm_tb.u_ring.records_log = 0;
 
-    // random_start is one_pair_one_tree run by the second simulator with a
-    // random start state of cm_top, which its test-list line asks for.
-    case (name)
-      "one_pair_one_tree", "random_start": one_pair(name, "model_one_tree.apb", 1, 1'b0);
-      "one_pair_trained": one_pair(name, "model_trained.apb", 0, 1'b1);
-      "one_pair_random": one_pair(name, "", trees == 0 ? 16 : trees, 1'b1);
-      "back_to_back": back_to_back(trees == 0 ? 32 : trees);
-      "all_channels_lmin": all_channels_lmin(trees == 0 ? 32 : trees);
+    if (group_of(name) == GROUP_NONE) begin
+      tb_error($sformatf("unknown test %s", name));
+      return;
+    end
+    run_name  = name;
+    run_done  = 1'b0;
+    run_group = group_of(name);
+    wait (run_done);
+  endtask
+
+  initial begin : p_engine
+    wait (run_group == GROUP_ENGINE);
+    case (run_name)
+      "one_pair_one_tree", "random_start": one_pair(run_name, "model_one_tree.apb", 1, 1'b0);
+      "one_pair_trained": one_pair(run_name, "model_trained.apb", 0, 1'b1);
+      "one_pair_random": one_pair(run_name, "", run_trees == 0 ? 16 : run_trees, 1'b1);
+      "back_to_back": back_to_back(run_trees == 0 ? 32 : run_trees);
+      "all_channels_lmin": all_channels_lmin(run_trees == 0 ? 32 : run_trees);
       "sync_in_flight": sync_in_flight();
       "same_cycle_release": same_cycle_release();
       "corner_pulses": corner_pulses();
       "gate_edges": gate_edges();
       "config_while_running": config_while_running();
       "channel_select": channel_select();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_ring
+    wait (run_group == GROUP_RING);
+    case (run_name)
       "ring_full": ring_full();
       "ring_error": ring_error();
       "reset_under_traffic": reset_under_traffic();
       "watermark": watermark();
       "sustained_rate": begin
-        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
-        sustained_rate(microseconds);
+        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+        sustained_rate(run_microseconds);
       end
       "histogram": histogram();
       "baseline_step": baseline_step(200);
       "baseline_step_no_timeout": baseline_step(0);
       "tail_losses": tail_losses();
       "loss_accounting": begin
-        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
-        loss_accounting(microseconds);
+        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+        loss_accounting(run_microseconds);
       end
       "hist_clear_race": hist_clear_race();
       "register_access": register_access();
       "histogram_edges": histogram_edges();
       "classification": begin
-        if (!$value$plusargs("records=%d", record_target)) record_target = 50000;
-        cm_tb.cycle_budget = 400000 + longint'(record_target) * 120;
-        classification(record_target);
+        cm_tb.cycle_budget = 400000 + longint'(run_record_target) * 120;
+        classification(run_record_target);
       end
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture
+    wait (run_group == GROUP_CAPTURE);
+    case (run_name)
       "training_capture": begin
-        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
-        training_capture(microseconds);
+        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+        training_capture(run_microseconds);
       end
       "capture_windows": capture_windows();
       "capture_overwrite": capture_overwrite();
@@ -1375,18 +1441,35 @@ module cm_tb_test
       "restart_mid_entry": restart_mid_entry();
       "capture_drain_budget": capture_drain_budget();
       "capture_capacity": capture_capacity();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_swap
+    wait (run_group == GROUP_SWAP);
+    case (run_name)
       "bank_swap_sustained": begin
-        cm_tb.cycle_budget = 400000 + longint'(microseconds) * 1500;
-        bank_swap_sustained(microseconds);
+        cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 1500;
+        bank_swap_sustained(run_microseconds);
       end
       "bank_swap_boundary": begin
         cm_tb.cycle_budget = 400000;
         bank_swap_boundary();
       end
       "bank_swap_histogram": bank_swap_histogram();
-      "bank_access_rules": bank_access_rules();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: ;
     endcase
-  endtask
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank
+    wait (run_group == GROUP_BANK);
+    case (run_name)
+      "bank_access_rules": bank_access_rules();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
 
 endmodule
