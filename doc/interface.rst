@@ -1000,7 +1000,7 @@ whatever the strobes. A transfer to an address that is not 4-byte aligned
 returns PSLVERR. A write to a counter clears it, whatever the data. Writes of
 LATENCY and CTRL
 wait while the L_min computation runs (STATUS.CALC_BUSY), which takes at most
-40 cycles after a write that changes T, a gate or an enable. Access columns
+40 cycles after a write that changes T_max (TREE_MAX), a gate or an enable. Access columns
 below use RW, RO, W1C and idle (RW, accepted only while STATUS.IDLE is set).
 
 14.2 Map
@@ -1657,8 +1657,9 @@ writes refused for the banks are listed below.
    * - SWAP_LO, SWAP_HI
      - ARM reads 1
 
-A MODEL write of 0 or above 64 is a range error as in section 14.1, and
-raises no cause.
+A MODEL or TREE_MAX write of 0 or above 64 is a range error as in section
+14.1, and raises no cause. A window read checked at the edge at which a swap
+makes its bank active is refused.
 
 17.7 Histogram filter
 ---------------------
