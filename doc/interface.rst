@@ -793,9 +793,9 @@ the parts above.
    * - Quantity
      - Value
    * - Settings
-     - T = 64, LONG = 255, PRE = 16, L_min = 1,699
+     - T_max = T_b = 64, LONG = 255, PRE = 16, L_min = 1,699
    * - Records
-     - one every T = 64 cycles, the last at most 1,726 cycles (863 samples)
+     - one every T_b = 64 cycles, the last at most 1,726 cycles (863 samples)
        after its gate start
    * - Time left for the last record
      - 216 cycles after its 10 cycles of evaluation, fewer than two drains
