@@ -6,7 +6,8 @@
 
 A control line decides a condition or drives a handshake, a state, an enable,
 a pointer or a counter. Every other logic line is a data line. Declarations,
-port connections, comments and block keywords are not candidates.
+port connections, comments and block keywords are not candidates. With
+--match WORD only lines whose code holds WORD are listed.
 """
 
 import re
@@ -36,11 +37,17 @@ def candidates(path):
 
 
 def main():
-    if len(sys.argv) < 3 or sys.argv[1] not in ("control", "data"):
-        sys.exit("usage: candidates.py control|data FILE...")
-    for path in sys.argv[2:]:
+    args = sys.argv[1:]
+    match = None
+    if len(args) >= 3 and args[1] == "--match":
+        match = args[2]
+        args = args[:1] + args[3:]
+    if len(args) < 2 or args[0] not in ("control", "data"):
+        sys.exit("usage: candidates.py control|data [--match WORD] FILE...")
+    for path in args[1:]:
+        lines = Path(path).read_text().splitlines()
         for number, kind in candidates(path):
-            if kind == sys.argv[1]:
+            if kind == args[0] and (match is None or match in lines[number - 1].split("//", 1)[0]):
                 print(f"{path}:{number}")
 
 

@@ -3,10 +3,12 @@
 # draw.sh : draw the mutant lines of each unit
 # ============================================================================
 # Prints FILE:LINE KIND for every drawn line. The same seed gives the same lines
-# for the same tree.
+# for the same tree. The second argument picks the set: release (the thirty
+# lines of every unit) or bank (the bank logic of the second model bank).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=${1:-77031}
+set_name=${2:-release}
 
 draw() {
   local kind=$1 count=$2
@@ -20,6 +22,15 @@ both() {
   draw control 1 "$@"
   draw data    1 "$@"
 }
+
+# Bank logic: the bank register block whole, and the lines of the other units
+# that name a bank
+if [ "$set_name" = bank ]; then
+  both rtl/cm_regs_bank.sv
+  both --match bank rtl/cm_arb.sv rtl/cm_fab.sv
+  both --match bank rtl/cm_tree.sv rtl/cm_tree_level.sv
+  exit 0
+fi
 
 both rtl/cm_front.sv
 both rtl/cm_wbuf.sv
