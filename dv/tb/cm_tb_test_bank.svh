@@ -732,6 +732,7 @@
         longint offset;
         string  what;
         bit     swapped;
+        int unsigned arm_after;
         what = $sformatf("disarm at swap edge %0d, attempt %0d", offsets[index], attempt);
         now  = ts_at(tb_edge);
         swap_arm((now + 120) & TS_MASK, DRAIN_IDLE, what);
@@ -739,14 +740,16 @@
         bank_wait_until(edge_s + offsets[index] - bank_write_latency);
         swap_disarm(what);
         offset = disarm_edge - edge_s;
+        watch(WATCH_ARM, arm_after);
         watch_until(edge_s + 30, 1'b1);
         swapped = swap_judge(what, 1'b0);
         if (swapped) bank_active = 1 - bank_active;
         bank_cause(IRQ_BANK_DRAINED, swapped, what);
         bank_expect(REG_BANK_STATUS, bank_status_code(bank_active, BANK_STANDBY), {what, ", settled"});
         bank_expect(REG_SWAP_CTRL, 0, {what, ", settled"});
-        tb_note($sformatf("%s: completed at swap edge %s, %s", what, edge_offset(offset),
-                          swapped ? "swapped" : "cancelled"));
+        tb_note($sformatf("%s: completed at swap edge %s, %s, ARM read %0d at edges %0d to %0d", what,
+                          edge_offset(offset), swapped ? "swapped" : "cancelled", arm_after,
+                          watch_lo[0], watch_hi[0]));
         for (int other = 0; other < 5; other++) begin
           if (offsets[other] == offset && race_outcome[other] < 0) race_outcome[other] = int'(swapped);
         end
