@@ -37,7 +37,8 @@ cm_fab        1      event queue of 8 records, histogram queue of 4 hits,
                      (cm_fab_wave), staging buffer (cm_fab_stage)
 cm_hist       1      4096 x 24 bin RAM and a three-stage binning pipeline
 cm_dma        1      formatter, two ring writers, shared AXI4 port
-cm_regs       1      APB4 sequencer, registers, counters, latency calculator
+cm_regs       1      APB4 sequencer, registers, counters, latency calculator,
+                     bank registers, swap compare and drain counter
 ============  =====  ==========================================================
 
 Samples enter cm_adc, which takes each channel's sample at its slot edge and
@@ -48,13 +49,13 @@ samples and plays them back 40 samples later as the readback stream, from
 which cm_feat takes the features. Because of this delay the whole gate,
 pre-trigger samples included, is read after its trigger is known.
 
-cm_arb holds the feature records and issues each pulse's T trees to cm_tree,
-one tree per cycle. The decision record goes to cm_rel, which drives the
-strobe at the release edge, and to cm_fab, which copies it to the queues of
-cm_dma and cm_hist. cm_regs holds the configuration and the counters and
-gives the host its windows into the model and histogram memories. Cell counts
-and timing slack after synthesis are given in the measured results of the
-README.
+cm_arb holds the feature records and issues the T_b trees of each pulse's
+model bank to cm_tree, one tree per cycle. The decision record goes to
+cm_rel, which drives the strobe at the release edge, and to cm_fab, which
+copies it to the queues of cm_dma and cm_hist. cm_regs holds the
+configuration and the counters and gives the host its windows into the model
+and histogram memories. Cell counts and timing slack after synthesis are
+given in the measured results of the README.
 
 2 Cycle convention
 ==================
@@ -246,9 +247,26 @@ is presented, and frees it at the grant. The choice for edge t + 1 is made in
 the cycle before it from the slots as they will stand after edge t, with the
 slot granted at t removed, a slot loaded at t added and the pointer moved to
 the granted channel. A pulse held at t can therefore issue at t + 1, which
-keeps the wait within 16 T at T = 1. The tree count T is read from
-regs_arb_global_i.tree_count. NUM_CHAN is 16 in cm_top and the unit must also
-elaborate at 4 for the four-channel proofs.
+keeps the wait within 16 T at T = 1. NUM_CHAN is 16 in cm_top and the unit
+must also elaborate at 4 for the four-channel proofs.
+
+Each slot also stores the bank of its pulse, decided at the hold from the
+stamp and from regs_arb_bank_i as seen in the cycle of the hold. The bank is
+the active bank, except while the old bank drains, when a pulse with
+(stamp - swap_stamp) mod 8192 of 4096 or more takes the other bank. The rule
+is exact because a held pulse has t_h - L < n_t <= t_h - 104, and cm_regs
+shows the swap from edge e_s + 3 with swap_stamp = e_s mod 8192. While it
+shows DRAINING every held pulse therefore lies less than 4,096 cycles from
+e_s. One 13-bit subtraction per pair forms the bank, off the arbiter's path.
+
+At the grant the granted slot's bank selects its tree count T_b from
+regs_arb_global_i.tree_count. The select is a 16:1 mux on the registered
+channel followed by a 2:1 mux of the two 7-bit counts, so the round robin
+keeps its timing. The issue register holds the bank and the pulse's last
+tree number T_b - 1 for the whole turn, and the next pulse issues at the edge
+after that last tree, whatever its bank and T_b. The wait bound is that of
+the specification at T_max (regs_arb_global_i.tree_max), and only the bound
+checker reads T_max.
 
 4.2 cm_tree
 -----------
@@ -329,8 +347,9 @@ Signal                   Timing rule
 holding slot             loaded at t_h, the edge after the record is presented
 arb_tree_issue_o         first tree (first = 1) loaded at t_i >= t_h +
                          ARB_ELIGIBLE (1) when the engine is free, trees 1 to
-                         T - 1 at the following edges, last = 1 on tree T - 1,
-                         no idle edge while a pulse is eligible
+                         T_b - 1 at the following edges, last = 1 on tree
+                         T_b - 1, the slot's bank on every tree, no idle edge
+                         while a pulse is eligible
 arb_regs_stat_o          issue with each tree, grant with the first tree and
                          wait_cycles = t_i - t_h
 tree_all_decision_o      loaded at t_d = t_i + T_b - 1 + ENGINE_DEPTH (28),
@@ -356,23 +375,67 @@ sub-modules below.
 
 * cm_regs_apb sequences APB4 transfers and sends the one-cycle model and
   histogram requests, with PREADY low until the answer.
-* cm_regs_channel (16) holds a channel's configuration and its trigger,
-  loss, overrun and underrun counters.
+* cm_regs_channel (16) holds a channel's configuration, its score threshold
+  for each bank and its trigger, loss, overrun and underrun counters.
 * cm_regs_ring (2) holds a ring's registers and its drop counter.
-* cm_regs_calc computes L_min and the effective dead times, one channel per
-  cycle.
+* cm_regs_calc computes L_min and the effective dead times at T = T_max, one
+  channel per cycle. A TREE_MAX write starts it, and a MODEL write does not,
+  because T_b never changes L_min.
+* cm_regs_bank holds TREE_MAX, BANK_SEL, the tree count and base score of
+  each bank, the swap time and ARM, the swap compare, the bank states and the
+  drain counter.
 
 A register write takes effect at the completion edge of its transfer. A TS_LO
 read returns the live lower half at the edge that keeps the upper half for
-the TS_HI read. Model window accesses are refused while the block runs,
-because the engine owns the node memories then.
+the TS_HI read.
+
+Every transfer is checked once, in the check cycle of cm_regs_apb, against
+STATUS.IDLE, the bank states and ARM of that cycle. No other transfer
+can arm a swap in between, so a page write found allowed is still allowed
+when it commits. Every model page access, the window requests sent to
+cm_tree included, reaches the bank of BANK_SEL.SEL. A window read checked at
+the edge at which a swap fires is refused, so that no window access reaches a
+bank after it has turned active.
+
+The swap test (TS(e) - S) mod 2^48 < 2^47 is the sign of a 48-bit
+difference. It is split at bit 24 to keep every stage within a 24-bit carry
+chain, as listed below.
+
+=====  ========  =============================================================
+Stage  Edge      Registered
+=====  ========  =============================================================
+1      e         armed(e), the borrow of the low halves of TS(e) - S, and the
+                 sign of the high-half difference for a borrow of 0 and of 1
+2      e + 1     match(e), formed from armed(e) and the sign picked by the
+                 borrow
+fire   e + 2     active bank flipped, ARM cleared, DRAINING set, swap_stamp
+                 loaded with the cycle counter minus 2, drain counter loaded
+                 with L, both stages cleared
+=====  ========  =============================================================
+
+armed(e) is the ARM flop in the cycle ending at edge e. Clearing both stages
+at the fire drops the later matches of a swap time that has already passed.
+A disarm write completing at edge x clears the ARM flop at x + 1, so edge
+x + 1 is still compared. SWAP_CTRL.ARM reads as the OR of the ARM flop, the
+stage 2 match and the stage 1 result, which keeps it at 1 until e_s + 2 when
+a disarm came too late to cancel. An ARM = 1 write sets the flop only when
+ARM reads 0 at its completion edge and the other bank is STANDBY, because a
+write accepted while ARM reads 1 can complete just after the swap.
+
+The drain counter counts down once per edge while DRAINING. DRAINING ends at
+the edge at which the counter reads 1, or at which the registered STATUS.IDLE
+reads 1, and BANK_DRAINED is raised at that edge.
 
 5.2 cm_fab, cm_hist and cm_dma
 ------------------------------
 
 cm_fab decodes each decision through the channel's sink table in its arrival
 cycle. Its event queue is built in flops, because the formatter reads the
-8 x 293-bit head directly.
+8 x 293-bit head directly. A record whose bank differs from
+regs_fab_hist_bank_i (HIST_CTRL.BANK) is not routed to the histogram queue,
+so it is neither binned nor counted in FAB_DROP_HIST. The event and waveform
+sinks take the records of both banks, and cm_fab_wave copies the record's
+bank into the waveform header.
 
 cm_hist takes hits only in write-slot cycles. Its three-stage binning
 pipeline then lands each RAM read in a read-slot cycle, and the update of the
@@ -431,7 +494,7 @@ come.
 --------------------
 
 cm_fab_wave holds the capture requests and reads their windows, and
-cm_fab_stage holds the staging buffer. A request is 128 bits (the header
+cm_fab_stage holds the staging buffer. A request is 129 bits (the header
 fields of section 11.2 of the specification, CAPTURE_LEN and the stamp) and
 waits in a flop FIFO of 8 until it is served or dropped. A routed record is
 registered with its capture length for one cycle before it enters the FIFO.
@@ -472,11 +535,12 @@ later gate start. For requests X ahead of A, t_i(X) < t_i(A) gives
 
     s_g(X) - s_g(A) < 2 (LONG(A) - LONG(X)) + 15 T + max(T - 1, 1)
 
-which is at most 2 (255 - 1) + 1,023 = 1,531 cycles at T = 64. A request is
-therefore at most 1,531 + 1,966 = 3,497 cycles past its gate start when it
-reaches the head (channel A with LONG = 255 and PRE = 0 behind channel B with
-LONG = 1 while the head waits for a staging slot), and it is dropped as late
-within its 8-cycle evaluation. The 13-bit cycle difference of stage 3 holds
+with T = T_max, because records leave the engine in issue order whatever
+their banks. This is at most 2 (255 - 1) + 1,023 = 1,531 cycles at
+T_max = 64. A request is therefore at most 1,531 + 1,966 = 3,497 cycles past
+its gate start when it reaches the head (channel A with LONG = 255 and
+PRE = 0 behind channel B with LONG = 1 while the head waits for a staging
+slot), and it is dropped as late within its 8-cycle evaluation. The 13-bit cycle difference of stage 3 holds
 8,191 cycles, so it never wraps.
 
 A complete head is served when the reader is idle and the staging slot to be
@@ -526,6 +590,11 @@ dma_regs_*_event_o     one-cycle drop pulse per dropped entry, error pulse with
 STATUS.CALC_BUSY       set for at most 40 cycles while L_min and the dead
                        times are computed, LATENCY and CTRL writes wait with
                        PREADY low
+regs_arb_bank_o        active, draining and swap_stamp loaded at e_s + 2 and
+                       seen from e_s + 3, draining cleared at e_s + L + 2 or
+                       at an edge at which STATUS.IDLE reads 1
+regs_fab_hist_bank_o   HIST_CTRL.BANK, loaded at the completion edge
+regs_tree_model_o      bank is BANK_SEL.SEL at the check of the transfer
 =====================  ========================================================
 
 6 Memories
@@ -575,13 +644,17 @@ cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
 cm_feat_checker        contexts, gate start, record latency, CFD round trip,
                        rebuilt stamps and sequence numbers against the triggers
 cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
-cm_arb_checker         slot ownership, grants, turns of T trees, wait bound
+cm_arb_checker         slot ownership, grants, bank of each held pulse, turns
+                       of exactly T_b trees of the issued bank, wait bound at
+                       T_max
 cm_tree_checker        decision order, depth and bank, one bank per pulse, no
                        window access and engine read on one RAM in one cycle
 cm_rel_checker         no late decision, no full queue, one strobe at a time
-cm_fab_checker         sink decode, occupancy, one drop per refused copy
+cm_fab_checker         sink decode, histogram bank filter, occupancy, one drop
+                       per refused copy
 cm_fab_wave_checker    request order, window reads complete and not rewritten,
-                       staged words against the live stream, entry framing,
+                       staged words against the live stream, entry framing
+                       and header bank,
                        staging overflow, turns, drop count, head age
 cm_hist_checker        RAM schedule, bin counts, clear sweep, 16-cycle reads,
                        no update after the sweep of its bin
@@ -591,6 +664,10 @@ cm_dma_checker         AXI4 rules, burst shape and range, W order, pointers,
 cm_dma_ring_checker    entry lengths, queue overflow, stop and accounting,
                        nothing pending at a restart, entry held by a disable,
                        entry tail discarded across a restart
-cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc
+cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc,
+                       one active bank, swap edge against a 48-bit compare,
+                       drain length, tree counts within T_max, page writes
+                       and window accesses of a standby bank while running,
+                       swap time stable while armed
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================

@@ -51,7 +51,10 @@ module cm_tb_test
     last_read = start;
     forever begin
       read_status(status);
-      if (status[STATUS_IDLE]) break;
+      if (status[STATUS_IDLE]) begin
+        cm_model_idle(tb_edge);
+        break;
+      end
       if (cm_tb.edges_total - start > longint'(limit)) begin
         tb_error($sformatf("STATUS.IDLE not set %0d cycles after %s (STATUS 0x%08h)", limit, what,
                            status));
@@ -235,9 +238,9 @@ module cm_tb_test
     cm_tb.u_apb.read_ok(REG_WAIT_MAX, wait_max);
     cm_tb.u_apb.read_ok(REG_ENGINE_BUSY, busy);
     cm_tb.u_apb.read_ok(REG_ENGINE_CYCLES, edges);
-    bound = engine_wait_bound(tree_count);
-    $display("ENGINE %s: T %0d, %0d pulses, ENGINE_BUSY %0d, ENGINE_CYCLES %0d, utilization %0.2f%%, WAIT_MAX %0d (model %0d, bound W %0d)",
-             label, tree_count, cm_tb.u_ring.model_records, busy, edges,
+    bound = engine_wait_bound(tree_max);
+    $display("ENGINE %s: T_max %0d, %0d pulses, ENGINE_BUSY %0d, ENGINE_CYCLES %0d, utilization %0.2f%%, WAIT_MAX %0d (model %0d, bound W %0d)",
+             label, tree_max, cm_tb.u_ring.model_records, busy, edges,
              edges == 0 ? 0.0 : 100.0 * real'(busy) / real'(edges), wait_max,
              cm_tb.u_ring.wait_max, bound);
     if (wait_max > bound) tb_error($sformatf("%s: WAIT_MAX %0d above W = %0d", label, wait_max, bound));
@@ -245,9 +248,10 @@ module cm_tb_test
       tb_error($sformatf("%s: WAIT_MAX %0d, model's largest wait %0d", label, wait_max,
                          cm_tb.u_ring.wait_max));
     end
-    if (busy != tree_count * cm_tb.u_ring.model_records) begin
-      tb_error($sformatf("%s: ENGINE_BUSY %0d, expected T x pulses = %0d", label, busy,
-                         tree_count * cm_tb.u_ring.model_records));
+    // Each pulse occupies the engine for the T_b of its bank
+    if (busy != cm_model_engine_busy()) begin
+      tb_error($sformatf("%s: ENGINE_BUSY %0d, the model's trees of %0d pulses %0d", label, busy,
+                         cm_tb.u_ring.model_records, cm_model_engine_busy()));
     end
     if (edges < busy) tb_error($sformatf("%s: ENGINE_CYCLES %0d below ENGINE_BUSY", label, edges));
   endtask
@@ -739,7 +743,7 @@ module cm_tb_test
                                       'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h00010000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00020000, "VERSION");
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
@@ -760,6 +764,12 @@ module cm_tb_test
     cm_tb.u_apb.read_expect(REG_HIST_SCORE, 0, "HIST_SCORE");
     cm_tb.u_apb.read_expect(REG_HIST_ENERGY, 0, "HIST_ENERGY");
     cm_tb.u_apb.read_expect(REG_HIST_DROPS, 0, "HIST_DROPS");
+    cm_tb.u_apb.read_expect(REG_TREE_MAX, 1, "TREE_MAX");
+    cm_tb.u_apb.read_expect(REG_BANK_SEL, 0, "BANK_SEL");
+    cm_tb.u_apb.read_expect(REG_SWAP_CTRL, 0, "SWAP_CTRL");
+    cm_tb.u_apb.read_expect(REG_SWAP_LO, 0, "SWAP_LO");
+    cm_tb.u_apb.read_expect(REG_SWAP_HI, 0, "SWAP_HI");
+    cm_tb.u_apb.read_expect(REG_BANK_STATUS, 'h10, "BANK_STATUS");
     for (int ring = 0; ring < 2; ring++) begin
       for (int index = 0; index < 8; index++) begin
         cm_tb.u_apb.read_expect(RING_EVENT + 'h40 * ring + 4 * index, ring_regs[index],
@@ -775,7 +785,7 @@ module cm_tb_test
   endtask
 
   task automatic refused_accesses();
-    int unsigned unmapped[6] = '{'h0064, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
+    int unsigned unmapped[6] = '{'h007C, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
     // Unmapped reads and writes
     foreach (unmapped[index]) begin
       cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);
@@ -1293,63 +1303,131 @@ module cm_tb_test
   `include "cm_tb_test_front.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
+  `include "cm_tb_test_swap.svh"
+  `include "cm_tb_test_bank.svh"
 
   // ==========================================================================
   // Selection
   // ==========================================================================
+  // Each group of tests runs in a process of its own, started by run. The
+  // simulator builds every process as one function, and one process for all
+  // tests grew too large to compile in reasonable time.
+  typedef enum int {
+    GROUP_ENGINE,
+    GROUP_RING,
+    GROUP_CAPTURE,
+    GROUP_SWAP,
+    GROUP_BANK,
+    GROUP_NONE
+  } group_e;
+
+  string  run_name;
+  group_e run_group = GROUP_NONE;
+  bit     run_done;
+  int     run_trees;
+  int     run_microseconds;
+  int     run_record_target;
+
+  function automatic group_e group_of(string name);
+    case (name)
+      "one_pair_one_tree", "random_start", "one_pair_trained", "one_pair_random",
+      "back_to_back", "all_channels_lmin", "sync_in_flight", "same_cycle_release",
+      "corner_pulses", "gate_edges", "config_while_running", "channel_select":
+      return GROUP_ENGINE;
+      "ring_full", "ring_error", "reset_under_traffic", "watermark", "sustained_rate",
+      "histogram", "baseline_step", "baseline_step_no_timeout", "tail_losses",
+      "loss_accounting", "hist_clear_race", "register_access", "histogram_edges",
+      "classification":
+      return GROUP_RING;
+      "training_capture", "capture_windows", "capture_overwrite", "capture_wait",
+      "wave_ring_full", "wave_ring_error", "wave_ring_disable", "capture_reset",
+      "idle_aw_pending", "restart_old_b", "restart_mid_entry", "capture_drain_budget",
+      "capture_capacity":
+      return GROUP_CAPTURE;
+      "bank_swap_sustained", "bank_swap_boundary", "bank_swap_histogram":
+      return GROUP_SWAP;
+      "bank_access_rules":
+      return GROUP_BANK;
+      default: return GROUP_NONE;
+    endcase
+  endfunction
+
   task automatic run(input string name);
-    int trees;
-    int microseconds;
-    int record_target;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("T=%d", trees)) trees = 0;
-    if (!$value$plusargs("us=%d", microseconds)) microseconds = 300;
+    if (!$value$plusargs("T=%d", run_trees)) run_trees = 0;
+    if (!$value$plusargs("us=%d", run_microseconds)) run_microseconds = 300;
+    if (!$value$plusargs("records=%d", run_record_target)) run_record_target = 50000;
     prng = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
     if (cm_tb.cycle_budget == 0) cm_tb.cycle_budget = 600000;
     cm_tb.u_ring.records_log = 0;
 
-    // random_start is one_pair_one_tree run by the second simulator with a
-    // random start state of cm_top, which its test-list line asks for.
-    case (name)
-      "one_pair_one_tree", "random_start": one_pair(name, "model_one_tree.apb", 1, 1'b0);
-      "one_pair_trained": one_pair(name, "model_trained.apb", 0, 1'b1);
-      "one_pair_random": one_pair(name, "", trees == 0 ? 16 : trees, 1'b1);
-      "back_to_back": back_to_back(trees == 0 ? 32 : trees);
-      "all_channels_lmin": all_channels_lmin(trees == 0 ? 32 : trees);
+    if (group_of(name) == GROUP_NONE) begin
+      tb_error($sformatf("unknown test %s", name));
+      return;
+    end
+    run_name  = name;
+    run_done  = 1'b0;
+    run_group = group_of(name);
+    wait (run_done);
+  endtask
+
+  initial begin : p_engine
+    wait (run_group == GROUP_ENGINE);
+    case (run_name)
+      "one_pair_one_tree", "random_start": one_pair(run_name, "model_one_tree.apb", 1, 1'b0);
+      "one_pair_trained": one_pair(run_name, "model_trained.apb", 0, 1'b1);
+      "one_pair_random": one_pair(run_name, "", run_trees == 0 ? 16 : run_trees, 1'b1);
+      "back_to_back": back_to_back(run_trees == 0 ? 32 : run_trees);
+      "all_channels_lmin": all_channels_lmin(run_trees == 0 ? 32 : run_trees);
       "sync_in_flight": sync_in_flight();
       "same_cycle_release": same_cycle_release();
       "corner_pulses": corner_pulses();
       "gate_edges": gate_edges();
       "config_while_running": config_while_running();
       "channel_select": channel_select();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_ring
+    wait (run_group == GROUP_RING);
+    case (run_name)
       "ring_full": ring_full();
       "ring_error": ring_error();
       "reset_under_traffic": reset_under_traffic();
       "watermark": watermark();
       "sustained_rate": begin
-        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
-        sustained_rate(microseconds);
+        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+        sustained_rate(run_microseconds);
       end
       "histogram": histogram();
       "baseline_step": baseline_step(200);
       "baseline_step_no_timeout": baseline_step(0);
       "tail_losses": tail_losses();
       "loss_accounting": begin
-        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
-        loss_accounting(microseconds);
+        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+        loss_accounting(run_microseconds);
       end
       "hist_clear_race": hist_clear_race();
       "register_access": register_access();
       "histogram_edges": histogram_edges();
       "classification": begin
-        if (!$value$plusargs("records=%d", record_target)) record_target = 50000;
-        cm_tb.cycle_budget = 400000 + longint'(record_target) * 120;
-        classification(record_target);
+        cm_tb.cycle_budget = 400000 + longint'(run_record_target) * 120;
+        classification(run_record_target);
       end
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture
+    wait (run_group == GROUP_CAPTURE);
+    case (run_name)
       "training_capture": begin
-        cm_tb.cycle_budget = 200000 + longint'(microseconds) * 600;
-        training_capture(microseconds);
+        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+        training_capture(run_microseconds);
       end
       "capture_windows": capture_windows();
       "capture_overwrite": capture_overwrite();
@@ -1363,8 +1441,35 @@ module cm_tb_test
       "restart_mid_entry": restart_mid_entry();
       "capture_drain_budget": capture_drain_budget();
       "capture_capacity": capture_capacity();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: ;
     endcase
-  endtask
+    run_done = 1'b1;
+  end
+
+  initial begin : p_swap
+    wait (run_group == GROUP_SWAP);
+    case (run_name)
+      "bank_swap_sustained": begin
+        cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 1500;
+        bank_swap_sustained(run_microseconds);
+      end
+      "bank_swap_boundary": begin
+        cm_tb.cycle_budget = 400000;
+        bank_swap_boundary();
+      end
+      "bank_swap_histogram": bank_swap_histogram();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank
+    wait (run_group == GROUP_BANK);
+    case (run_name)
+      "bank_access_rules": bank_access_rules();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
 
 endmodule
