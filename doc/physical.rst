@@ -19,10 +19,11 @@ table.
 ==========  =================================================  ==============
 Block       Contents                                           Macros
 ==========  =================================================  ==============
-cm_tree     tree engine, six level RAMs, leaves, records       15
+cm_tree     tree engine, node and leaf RAMs per bank, records  27
 cm_time     timestamp and eight CFD lanes                      none
 cm_rel      release queues                                     none
-cm_regs     registers, counters and latency calculator         none
+cm_regs     registers, model banks, counters and latency       none
+            calculator
 cm_adc      sample capture                                     none
 cm_hist     histogram                                          2
 cm_dma      AXI4 ring writer                                   none
@@ -36,6 +37,11 @@ cm_top instantiates it once for each of its eight pairs, so the laid-out
 block is the RTL of the chip. The pairs differ only in the PAIR parameter,
 so pair 0 stands for all of them. The staging buffer of cm_fab is one
 fakeregfile_128x64 macro behind cm_ram_1r1w.
+
+cm_tree holds twelve macros for each of the two model banks and three for
+its record buffer. A bank takes one to four macros for the node memory of
+each level and one fakeram7_2048x39 for its leaf pairs. The 27 macros fit
+the core at the shared settings.
 
 2 Constraints
 =============
@@ -98,46 +104,46 @@ listed in the following table, as printed by make pnr-report. Cells are the
 standard cells after routing without fill cells, area is the standard-cell
 and macro area and slack is in picoseconds.
 
-cm_pair, cm_arb, cm_dma and cm_fab were laid out from the RTL that holds the
-waveform capture path, the current trigger rules and cm_pair inside cm_top.
-cm_dma was laid out once more after the pacing of event bursts during a
-waveform entry was added to its AXI port.
-The other six blocks keep the figures of their earlier layout, because their
-RTL and the package types they use have not changed since.
+Every block but cm_hist was laid out from the RTL of the two model banks
+(Comrie-PSD Interface Specification, section 17). cm_pair and cm_adc hold no
+bank logic, but were laid out again because the bank fields widened the
+configuration types at their ports. cm_hist keeps the figures of its earlier
+layout, because its RTL and the package types it uses have not changed since.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
-cm_tree     26,749      15    13,055    41.3     336.7      50.3     965.0      18.0         0    0  pass
-cm_time      7,931       0     1,069    44.0     367.7      54.7     951.9      25.1         0    0  pass
-cm_rel       9,804       0     1,339    42.4     290.9      75.2     930.5      34.2         0    0  pass
-cm_regs     40,297       0     5,552    45.9     377.3      81.1    1032.8      37.6         0    0  pass
-cm_adc       4,612       0       559    15.0     868.3      87.4    1202.1      40.0         0    0  pass
+cm_tree     31,816      27    22,829    41.1     296.5      39.9     975.4      17.5         0    0  pass
+cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
+cm_rel       9,736       0     1,330    42.1     290.0      74.6     925.9      33.8         0    0  pass
+cm_regs     43,362       0     5,923    45.8     317.0      84.4     930.6      36.9         0    0  pass
+cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
-cm_dma      23,084       0     3,281    42.8     136.6      60.9     838.6      27.4         0    0  pass
-cm_arb      21,197       0     2,785    45.1     500.2      90.3    1202.0      39.7         0    0  pass
-cm_pair     15,009       2     3,461    42.5     151.8      47.5     646.0      18.9         0    0  pass
-cm_fab      19,776       1     3,070    44.0     784.2      50.4    1025.6      13.5         0    0  pass
+cm_dma      23,066       0     3,277    42.7     104.1      59.3     828.5      26.2         0    0  pass
+cm_arb      21,506       0     2,831    45.1     635.5      82.3    1252.8      35.7         0    0  pass
+cm_pair     14,956       2     3,458    42.4     141.2      44.9     645.0      19.1         0    0  pass
+cm_fab      19,931       1     3,085    44.2     835.7      55.7    1031.7      15.8         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
-make pnr ran the nine blocks of the earlier layout two at a time in 30
-minutes on a shared 8-core machine, each layout with two threads. The four
-blocks of the current RTL took 12 minutes in the same way, and the last
-layout of cm_dma 2 minutes on an idle machine.
+The layouts ran on a shared 8-core machine with a load average of 8 to 20.
+make pnr laid out cm_tree alone with four threads in 1.5 minutes. cm_regs,
+cm_arb, cm_fab, cm_dma, cm_rel and cm_time took 9.5 minutes two at a time,
+each layout with two threads, and cm_pair and cm_adc 1 minute in the same
+way.
 
 5 Equivalence and gate level
 ============================
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
-following table. The four blocks of the current RTL were checked on their
-new layouts, which took 2 minutes, cm_dma again on its last layout, and the
-other six on their earlier ones.
+following table. The nine blocks laid out from the RTL of the two model
+banks were checked on their new layouts, which took 2 minutes, and cm_hist
+on its earlier one.
 
 ==========  ==================  ===========
 Block       Macros              Result
 ==========  ==================  ===========
-cm_tree     15                  equivalent
+cm_tree     27                  equivalent
 cm_time     none                equivalent
 cm_rel      none                equivalent
 cm_regs     none                equivalent
@@ -176,8 +182,8 @@ gate_reset_x                in reset, every control output known and low; for   
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
-models do, so the netlist is held to the same rule. make gate took 2 minutes,
-synthesis included.
+models do, so the netlist is held to the same rule. make gate took 1.5
+minutes, synthesis included.
 
 6 Limits
 ========
