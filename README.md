@@ -32,7 +32,7 @@ AXI4 master. The target process is ASAP7.
      cm_arb   16 holding slots, round robin, T trees per pulse
         |  one tree per cycle               |
         v                                   |
-     cm_tree  6 levels x 4 stages, level-banked node RAMs,
+     cm_tree  6 levels x 4 stages, node and leaf RAMs of two model banks,
         |     37-bit ratio compare, leaf sum, class
         |  decision record                  |
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
@@ -42,7 +42,8 @@ AXI4 master. The target process is ASAP7.
                          staging buffer (128x64) ------>  waveform ring
                      --> hist queue  --> cm_hist (64 x 64 bins)
      cm_regs  APB4 registers, model and histogram windows, counters,
-              interrupts, L_min and dead-time computation
+              interrupts, L_min and dead-time computation, bank swap
+              at a timestamp and drain
 ```
 
 ## Features
@@ -71,6 +72,12 @@ AXI4 master. The target process is ASAP7.
   two-entry staging buffer, and every capture that is not written is
   counted.
 - 64 x 64 histogram of 24-bit bins with read-modify-write forwarding.
+- Two model banks, each with its trees, tree count, base score and
+  per-channel thresholds. The standby bank is loaded and read back over APB
+  while every channel triggers, and a swap armed at a 48-bit timestamp gives
+  every pulse triggered from the swap edge on to the new bank, with the old
+  bank draining for L cycles. Each record and waveform header carries its
+  bank, and the histogram bins the records of one bank.
 
 The ports, registers, record and entry formats and every timing rule are
 given in the Comrie-PSD Interface Specification. The units are described in
