@@ -1604,8 +1604,10 @@ the drain, whichever comes first. The BANK_DRAINED cause is raised when the
 old bank becomes STANDBY. L edges are enough because a pulse triggered before
 e_s is released at n_t + L < e_s + L, after the last read of its trees.
 
-The swap edge and the drain work whether RUN is set or not. A reset
-disarms the swap and makes bank 0 active and bank 1 standby.
+The swap edge and the drain work whether RUN is set or not. A swap made while
+the block is idle leaves the old bank DRAINING at edge e_s + 3 only, and
+STANDBY from e_s + 4. A reset disarms the swap and makes bank 0 active and
+bank 1 standby.
 
 17.5 Arming and disarming
 -------------------------
