@@ -290,7 +290,7 @@ the design or of its checks rather than a fault of the plan.
      - Two pulses closer than the derivative lag share one rising edge, and
        a pulse with no rising edge of its own takes the first edge of its
        dead period as its own. The later pulse is then neither a decision
-       nor a counted loss (20 of 1,602 pulses at 1 Mcps).
+       nor a counted loss (22 of 1,616 pulses at 1 Mcps).
      - medium
      - None. The specification defines losses by rising edges, and PU_THR
        must be set below the rise of the smallest pulse to be counted. The

@@ -102,7 +102,7 @@ which runs six targets in turn.
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | the Verilator tests with line and user coverage, line and branch figures per RTL file and the test plan's cover points |
 | `formal` | the four-channel proofs of the engine path (SymbiYosys), dv/formal |
-| `mutants` | thirty planted faults, each on a copy of the tree, against their tests, dv/mutants |
+| `mutants` | 36 planted faults, each on a copy of the tree, against their tests, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
@@ -138,26 +138,31 @@ for a test, the test of dv/tests.list that printed it.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,836 (11,672 per pair) | `make synth` |
-| Cells of cm_tree excluding macros | under 20,000 | 16,746 | `make synth` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +188 ps (estimate, with synthesis aimed at 90% of the period) | `make synth` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten blocks pass; worst setup +136.6 ps (cm_dma, WC), worst hold +13.5 ps (cm_fab, BC) | `make pnr`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | ten of ten equivalent | `make equiv` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,642 (11,283 per pair) | `make synth` |
+| Cells of cm_tree excluding macros, two model banks | under 20,000 | 17,797 (17,113 in an earlier run of the same cm_tree RTL) | `make synth` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +204 ps (estimate, with synthesis aimed at 90% of the period) | `make synth` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten blocks pass, nine of them laid out from the RTL with two model banks (cm_tree with 27 macros); worst setup +104.1 ps (cm_dma, WC), worst hold +15.8 ps (cm_fab, BC) | `make pnr`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | ten of ten equivalent, nine on the RTL with two model banks | `make equiv` |
 | Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
 | L_min at T = 32, LONG = 64, PRE = 8 | | 789, and 788 refused | `make test`, all_channels_lmin |
-| Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.42% (300 us), 48.79% (6.2 ms) | `make test`, sustained_rate, classification |
-| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,440 and 50,435), and 2,247 and 47,631 dead-time losses were counted | `make test`, sustained_rate, classification |
-| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,602 = 794 triggers + 788 losses + 20 pulses sharing a rising edge with the one before (known issue) | `make test`, loss_accounting |
-| Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 50,435, no miss | `make test`, classification and float_classification |
+| Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.48% (300 us), 48.79% (6.2 ms) | `make test`, sustained_rate, classification |
+| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442 and 50,433), and 2,266 and 47,587 dead-time losses were counted | `make test`, sustained_rate, classification |
+| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,616 = 829 triggers + 765 losses + 22 pulses sharing a rising edge with the one before (known issue) | `make test`, loss_accounting |
+| Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 50,433, no miss | `make test`, classification and float_classification |
 | Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
-| Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,490 captures and 2,479 records matched, no drop | `make test`, training_capture_verilator |
+| Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,475 captures and 2,478 records matched, no drop | `make test`, training_capture_verilator |
 | Captures served in a sixteen-channel coincidence at T = 64, LONG = 255, PRE = 16, N = 256, AXI port ready | at least 11 of 16 (Interface Specification, section 11.3) | 14 in each of 3 rounds, 2 dropped and counted | `make test`, capture_capacity |
 | Capture wait with the AXI port always ready, record to the start of its read | W_cap = 1,412 (Interface Specification, section 11.3) | at most 1,119 from record to the first beat of its entry, which follows the start of the read | `make test`, capture_drain_budget |
 | Histogram read over APB against the model, back-to-back hits on one bin | equal | equal | `make test`, histogram, histogram_edges, hist_clear_race |
-| Tests | all pass | 138 passed, 0 failed | `make test` |
+| Bank of each pulse, triggers at TS(n_t) = S - 1, S and S + 1 on both channels of one pair and on two other pairs, L = L_min (449) and 4,095 | old bank before the swap edge, new bank from it | 48 of 48 boundary triggers and every other record by the rule, 0 against it, scores and records equal to the model's | `make test`, bank_swap_boundary |
+| Two swaps under 16 x 1 Mcps Poisson, trained model at T = 32 in bank 0, random-tree banks of 24 and 12 trees, each loaded and read back while running | every record, strobe and histogram bin equal to the model's, no pulse lost by the engine | 2,507 records matched (1,277 of bank 0, 1,230 of bank 1), 2,507 triggers and 2,342 counted dead-time losses, 0 bins different; engine utilization 39.08% | `make test`, bank_swap_sustained |
+| Histogram across a swap, filter on the new bank | the model's histogram of new-bank records only | 106 hits for 106 new-bank records, 0 bins different, no drop | `make test`, bank_swap_histogram |
+| Bank access rules, swap-time window, disarm at the swap edge and drain length | every refusal of the Interface Specification, section 17.6, with the state unchanged; outcomes of section 17.5 | every refusal seen with its CFG_ERROR rule; a disarm completing at e_s - 3 and e_s - 2 cancels, at e_s - 1, e_s and e_s + 1 swaps; the drain lasts exactly L edges | `make test`, bank_access_rules, register_access |
+| Tree engine with both banks, unequal T_b, pulses on random banks back to back, and a standby bank rewritten under traffic | every decision equal to the model's | equal (6,009 decisions in tree_bank_random, 20,000 in tree_bank_standby) | `make test`, tree_bank_random, tree_bank_standby |
+| Tests | all pass | 150 passed, 0 failed | `make test` |
 | RTL line and branch coverage | 90% each | 99.2% of lines and 99.1% of branches, every file at least 94.1% and 93.9% (cm_hist) | `make coverage` |
 | Test plan cover points | every point | 136 of 138 hit, 2 waived because the design prevents them (a late decision and its cause) | `make coverage` |
 | Four-channel proofs | wait bound, nothing lost or duplicated | wait bound and slot ownership proved unbounded, loss, duplication and release queues bounded at depths 39, 43 and 48 (T = 1, 2, 3), every reachable cover reached | `make formal` |
@@ -173,14 +178,28 @@ corruption or hang.
   proof are bounded, not unbounded. Induction with some 600 strengthening
   invariants did not finish. The depths exceed the longest hold-to-release
   lifetime of each configuration and include a wrap of the release counter,
-  as dv/formal/README.rst argues.
+  as dv/formal/README.rst argues. These bounded runs fix the two banks' tree
+  counts per task (1 and 1, 2 and 1, 3 and 1) with swaps free, because with
+  both counts free they did not finish in ten minutes. The wait bound and the
+  bank choice are proved with both counts free.
+- No proof covers a reload of a standby bank's tree count while pulses of
+  the other bank run. The arbiter takes a pulse's tree count at its grant,
+  and cm_regs refuses a change to a bank in use, which the register checker
+  asserts in simulation.
+- cm_tree has no interlock of its own against a model window access to a
+  bank that the engine reads. The access rules of cm_regs prevent it, and
+  the tree checker asserts it in simulation.
+- The disarm at the swap edge is tested with the block idle, not while
+  pulses run. An ARM write refused while idle with the other bank DRAINING
+  is not tested, because an idle drain lasts one edge.
+- bank_swap_sustained runs in Verilator only, because of its length.
 - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3 and more
   (proved at four channels), so L_min can be up to T - 2 cycles larger than
   needed.
 - Two pulses closer than the derivative lag share one rising edge, and a
   pulse without a rising edge of its own takes the first edge of its dead
   period as its own. The later pulse is then neither a decision nor a
-  counted loss (20 of 1,602 pulses in loss_accounting).
+  counted loss (22 of 1,616 pulses in loss_accounting).
 - At the longest settings (T = 64, LONG = 255, PRE = 16, N = 256) only 11 of
   the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
   are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
