@@ -37,7 +37,7 @@ coverage_off -file "*rtl/cm_front.sv" -lines 439-441
 // The sixteen channel registers use every 4-bit word offset, so the default
 // arm of the read decode cannot be reached.
 // holds: default:
-coverage_off -file "*rtl/cm_regs_channel.sv" -lines 252
+coverage_off -file "*rtl/cm_regs_channel.sv" -lines 254
 
 // The eight ring registers use every 3-bit word offset, so the default arm
 // of the read decode cannot be reached.

@@ -753,6 +753,10 @@
         for (int other = 0; other < 5; other++) begin
           if (offsets[other] == offset && race_outcome[other] < 0) race_outcome[other] = int'(swapped);
         end
+        // The bus is driven past the model here, so the race cover group is
+        // sampled from the outcome seen, when it is the specified one
+        if (offset == -1 && swapped) cm_tb.u_cover.u_disarm.sample(3);
+        if (offset == -2 && !swapped) cm_tb.u_cover.u_disarm.sample(4);
       end
     end
     foreach (offsets[index]) begin
