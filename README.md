@@ -106,11 +106,11 @@ which runs six targets in turn.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one test per core, which took 43.6 minutes on an 8-core
-machine. `make synth` synthesizes the full design and prints every unit's
-cells, the area targets and the five worst paths. `make pnr`, `make
-pnr-report`, `make equiv` and `make gate` lay out the blocks, check each
-routed netlist against its RTL and run the synthesized netlist, outside CI.
+command with one test per core (43.6 minutes on an 8-core machine before
+the second model bank, see the measured results for this tree). `make
+synth` synthesizes the full design and prints every unit's cells, the
+area targets and the five worst paths. `make pnr`, `make pnr-report`,
+`make equiv` and `make gate` lay out the blocks, check each routed netlist against its RTL and run the synthesized netlist, outside CI.
 The PDK is read from the ASAP7 platform of OpenROAD-flow-scripts
 (`FLOW_HOME`). Which tool runs each step, and their versions, are given in
 the README of tools/.
@@ -163,11 +163,11 @@ for a test, the test of dv/tests.list that printed it.
 | Bank access rules, swap-time window, disarm at the swap edge and drain length | every refusal of the Interface Specification, section 17.6, with the state unchanged; outcomes of section 17.5 | every refusal seen with its CFG_ERROR rule; a disarm completing at e_s - 3 and e_s - 2 cancels, at e_s - 1, e_s and e_s + 1 swaps; the drain lasts exactly L edges | `make test`, bank_access_rules, register_access |
 | Tree engine with both banks, unequal T_b, pulses on random banks back to back, and a standby bank rewritten under traffic | every decision equal to the model's | equal (6,009 decisions in tree_bank_random, 20,000 in tree_bank_standby) | `make test`, tree_bank_random, tree_bank_standby |
 | Tests | all pass | 150 passed, 0 failed | `make test` |
-| RTL line and branch coverage | 90% each | 99.2% of lines and 99.1% of branches, every file at least 94.1% and 93.9% (cm_hist) | `make coverage` |
-| Test plan cover points | every point | 136 of 138 hit, 2 waived because the design prevents them (a late decision and its cause) | `make coverage` |
-| Four-channel proofs | wait bound, nothing lost or duplicated | wait bound and slot ownership proved unbounded, loss, duplication and release queues bounded at depths 39, 43 and 48 (T = 1, 2, 3), every reachable cover reached | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived | 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
-| CI run time on an 8-core machine | about half an hour | 43.6 minutes: test 12, coverage 11, formal 1 and mutants 20 (missed) | `.ci/run` |
+| RTL line and branch coverage | 90% each | 99.3% of lines and 99.3% of branches, every file at least 94.1% and 93.9% (cm_hist), cm_regs_bank 100% and 100% | `make coverage` |
+| Test plan cover points | every point | 142 of 144 hit, among them both banks in the engine, drains ended by time and by idle and both disarm race outcomes; 2 waived because the design prevents them (a late decision and its cause) | `make coverage` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | 8 of 8 tasks pass in 443 s: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, and at least four more from the bank logic | 36 in the table: M31 to M36 from the bank logic, all six killed on this tree; M01 to M30 keep their verdicts of their last full run before the second model bank (28 killed, 1 shown equivalent, 1 waived), and were not run again on this tree | `make mutants`, run_mutants.py --only |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME stopped at coverage after 35.8 minutes (lint, elab and test with 150 passed had passed), on a coverage exclusion whose line had moved and on the two disarm race cover points; after their fix, coverage (23 minutes, passed), formal (7 minutes, passed) and the six new planted faults were run on a fresh clone by their make targets beside each other, and `.ci/run` was not run again (missed) | `.ci/run`, `make coverage`, `make formal`, `make mutants` |
 
 ## Known issues
 
@@ -193,6 +193,10 @@ corruption or hang.
   pulses run. An ARM write refused while idle with the other bank DRAINING
   is not tested, because an idle drain lasts one edge.
 - bank_swap_sustained runs in Verilator only, because of its length.
+- On this tree `.ci/run` did not pass in one run. It stopped at coverage on
+  a moved exclusion line and two cover points, and after their fix coverage
+  and formal passed when run alone, but the full `make mutants` (M01 to M30)
+  was not run again.
 - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3 and more
   (proved at four channels), so L_min can be up to T - 2 cycles larger than
   needed.
@@ -219,8 +223,11 @@ corruption or hang.
 - The bin-coordinate clamps of cm_hist and cm_feat's early returns are
   counted as unhit lines by Verilator's coverage although the tests exercise
   them.
-- The CI run takes 43.6 minutes against an aim of half an hour. The
-  top-level testbench takes several minutes to compile, once for the tests,
-  once for coverage and once for each of the eleven top-level mutants.
+- The CI run takes longer than its aim of half an hour (43.6 minutes before
+  the second model bank). The top-level testbench takes over ten minutes to
+  compile on a loaded machine, once for the tests, once for coverage and once
+  for each of the fifteen top-level mutants. Its tests run in five groups,
+  each a process of its own, because one process for all of them doubled the
+  compile time.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
