@@ -448,18 +448,41 @@ at time base + 2 q / 16 cycles.
 8.1 Evaluation
 --------------
 
-A model holds T trees (MODEL.T, 1 to 64) of depth 6, a base score and, per
+A model holds T trees (MODEL.T, 1 to 64) of depth 6, n model classes
+(CLASSES.N, 1 to 4), one base score per model class, a class map and, per
 channel, a score threshold. The block holds two models, and each pulse is
-evaluated by the model of its bank (section 17), with T = T_b. Each tree has 63 node words in heap order and 32
+evaluated by the model of its bank (section 17), with T = T_b and n = n_b.
+Each tree has 63 node words in heap order and 32
 leaf-pair words. Evaluation of tree t starts at the root with path p = 0. At
 level d (0 to 5) the node is word 2^d - 1 + p, and its test gives a branch bit
 b. The next path is 2p + b. After level 5 the leaf is the low half of leaf pair
 p5 when b5 = 0 and the high half when b5 = 1, where p5 is the level-5 path.
 
-The score is the base score plus the sum of the leaves of trees 0 to T - 1, a
-signed 24-bit value (it cannot overflow). The class is decided in this order:
-saturated when flag bit 0 is set, pile-up when flag bit 1 is set, neutron when
-the score is at least the channel's SCORE_THRESHOLD, gamma otherwise.
+A pulse has n scores s_0 to s_(n - 1), signed 24-bit values that cannot
+overflow. Score s_k starts at the base score of model class k (BASE_SCORE for
+class 0, BASE_SCORE_1 to BASE_SCORE_3 for the others), and the leaf of tree t
+is added to s_(t mod n), in the round-major order of softmax boosting. A class
+with no tree (T < n) keeps its base score. For n = 1 the single score s_0 is
+the base score plus the sum of the leaves of trees 0 to T - 1.
+
+The margin of model class 0 is
+
+    m = s_0 - max(s_1, ..., s_(n - 1))
+
+with the maximum of no terms taken as 0, so m = s_0 for n = 1. The margin is
+signed and fits 24 bits. Model class 0 wins when m is at least the channel's
+SCORE_THRESHOLD. Otherwise the model class k from 1 to max(n, 2) - 1 with the
+largest s_k wins, the lowest k on a tie, so class 1 wins for n of 1 and 2.
+
+The class of the decision is found in this order: saturated when flag bit 0
+is set, pile-up when flag bit 1 is set, and otherwise the class that the
+class map (CLASSES.MAP_k) gives to the winning model class. A map entry can
+name neutron, gamma or pile-up, never saturated. After reset the map gives
+model class 0 neutron, 1 gamma, 2 pile-up and 3 gamma, so a model of one
+class decides as a one-score model, neutron when its score is at least the
+threshold and gamma otherwise. The event record and the waveform header carry
+the margin m as their score and the winning model class, for every record,
+including those decided by the saturated and pile-up rules.
 
 .. list-table::
    :header-rows: 1
@@ -712,6 +735,9 @@ sample word i / 4 (integer division), bits 16 (i mod 4) + 15 to 16 (i mod 4).
    * -
      - 56:48
      - sample count N
+   * -
+     - 62:61
+     - winning model class
    * - 1
      - 3:0
      - CFD fraction q
@@ -850,6 +876,9 @@ An event record is five 64-bit words (40 bytes), written in this order.
    * -
      - 60:48
      - stamp
+   * -
+     - 62:61
+     - winning model class
    * - 1
      - 3:0
      - CFD fraction q
@@ -950,7 +979,8 @@ disabled. The outcome is defined as follows.
 ============
 
 The histogram has 64 x 64 bins of 24 bits that saturate at 2^24 - 1. A hit
-from a record with score S and energy E (feature 6) increments bin
+from a record with score S (the margin m of section 8.1) and energy E
+(feature 6) increments bin
 64 sb + eb, where
 
     sb = clamp(floor((S - SCORE_OFFSET) / 2^SCORE_SHIFT), 0, 63)
@@ -1053,7 +1083,7 @@ The global registers are listed below.
    * - 0x004
      - VERSION
      - RO
-     - 0x00020000
+     - 0x00030000
      - version
    * - 0x008
      - CTRL
@@ -1086,7 +1116,7 @@ The global registers are listed below.
      - BASE_SCORE
      - page
      - 0
-     - 15:0 base score of the selected bank, signed
+     - 15:0 base score of model class 0 of the selected bank, signed
    * - 0x020
      - SYNC_LO
      - RW
@@ -1206,6 +1236,28 @@ The global registers are listed below.
      - 0x00000010
      - 0 ACTIVE (bank of new triggers), 5:4 state of bank 0, 7:6 state of
        bank 1 (section 17.3)
+   * - 0x07C
+     - CLASSES
+     - page
+     - 0x00002101
+     - 2:0 N, the model class count n_b of the selected bank, 1 to 4.
+       9:8 MAP_0, 11:10 MAP_1, 13:12 MAP_2 and 15:14 MAP_3, the decision
+       class codes (section 8.1) of model classes 0 to 3, each 0 to 2
+   * - 0x080
+     - BASE_SCORE_1
+     - page
+     - 0
+     - 15:0 base score of model class 1 of the selected bank, signed
+   * - 0x084
+     - BASE_SCORE_2
+     - page
+     - 0
+     - 15:0 base score of model class 2 of the selected bank, signed
+   * - 0x088
+     - BASE_SCORE_3
+     - page
+     - 0
+     - 15:0 base score of model class 3 of the selected bank, signed
 
 LATENCY_MIN after reset is the value for the reset settings with no channel
 enabled, 2 + 16 + 28 + 3 = 49. The access "page" follows the model page rules
@@ -1528,14 +1580,16 @@ listed below.
 -----------------------------
 
 The block holds two models, bank 0 and bank 1. A bank holds the node words
-and leaf pairs of section 8, its tree count T_b, its base score and one score
-threshold per channel. A pulse is classified entirely by one bank. Its T_b
-trees are read from that bank, its score starts at that bank's base score,
-and its class uses that bank's threshold for its channel. The event record
+and leaf pairs of section 8, its tree count T_b, its model class count n_b,
+its class map, its n_b base scores and one score threshold per channel. A
+pulse is classified entirely by one bank. Its T_b trees are read from that
+bank, its scores start at that bank's base scores, and its class uses that
+bank's threshold for its channel and that bank's class map. The event record
 and the waveform header carry the bank (sections 11.2 and 12.1).
 
-The model page of a bank is its model window, MODEL, BASE_SCORE and the
-CH_SCORE_THRESHOLD registers of every channel. BANK_SEL.SEL names the bank
+The model page of a bank is its model window, MODEL, CLASSES, BASE_SCORE,
+BASE_SCORE_1 to BASE_SCORE_3 and the CH_SCORE_THRESHOLD registers of every
+channel. BANK_SEL.SEL names the bank
 that every model page access reaches. After reset bank 0 is active, bank 1 is
 standby and BANK_SEL.SEL is 0, so a setup that never swaps works on bank 0
 alone.
@@ -1634,7 +1688,8 @@ rules apply to the bank named by BANK_SEL.SEL.
 - A write to its model page is accepted only while it is STANDBY and ARM
   reads 0.
 - A read of its model window is accepted only while it is STANDBY.
-- Reads of MODEL, BASE_SCORE and CH_SCORE_THRESHOLD are always accepted.
+- Reads of MODEL, CLASSES, BASE_SCORE, BASE_SCORE_1 to BASE_SCORE_3 and
+  CH_SCORE_THRESHOLD are always accepted.
 
 The engine reads only the banks that pulses use, and each bank has memories
 of its own, so a model window access to a standby bank never delays the
@@ -1648,10 +1703,14 @@ writes refused for the banks are listed below.
 
    * - Write
      - Refused when
-   * - model window, MODEL, BASE_SCORE, CH_SCORE_THRESHOLD
+   * - model window, MODEL, CLASSES, BASE_SCORE, BASE_SCORE_1 to
+       BASE_SCORE_3, CH_SCORE_THRESHOLD
      - IDLE is clear, and the selected bank is not STANDBY or ARM reads 1
    * - MODEL
      - the new T_b is above TREE_MAX (also while idle)
+   * - CLASSES
+     - the new N is 0 or above 4, or a new MAP_k is 3, saturated (also while
+       idle)
    * - TREE_MAX
      - IDLE is clear, or the new T_max is below the T_b of either bank
    * - SWAP_CTRL.ARM = 1
@@ -1678,7 +1737,8 @@ only the filter can keep them apart. The field can be written at any time.
 A swap under traffic is made in these steps.
 
 1. Write BANK_SEL.SEL with the standby bank. Write its model window, MODEL,
-   BASE_SCORE and CH_SCORE_THRESHOLD registers, and read them back.
+   CLASSES, base scores and CH_SCORE_THRESHOLD registers, and read them
+   back.
 2. Write HIST_CTRL with BANK set to the standby bank and CLEAR set, and wait
    until STATUS.HIST_CLEARING reads 0.
 3. Write SWAP_LO and SWAP_HI, then SWAP_CTRL.ARM = 1.

@@ -54,6 +54,10 @@ package cm_pkg;
   // Model banks
   localparam int unsigned NUM_BANKS = 2;
 
+  // Model classes of a bank's softmax model, n_b of 1 to 4
+  localparam int unsigned MODEL_CLASSES = 4;
+  localparam int unsigned MODEL_CLASS_W = 2;
+
   localparam int unsigned REL_QUEUE_DEPTH = 8;
 
   localparam int unsigned HIST_BINS_W = 6;
@@ -133,6 +137,11 @@ package cm_pkg;
 
   localparam int unsigned NUM_CLASSES = 4;
   localparam int unsigned NUM_SINKS = 3;
+
+  // Decision class of each model class after reset: 0 neutron, 1 gamma,
+  // 2 pile-up, 3 gamma
+  typedef class_e [MODEL_CLASSES-1:0] class_map_t;
+  localparam class_map_t CLASS_MAP_RESET = {CLASS_GAMMA, CLASS_PILEUP, CLASS_GAMMA, CLASS_NEUTRON};
   localparam int unsigned SINK_EVENT = 0;
   localparam int unsigned SINK_WAVEFORM = 1;
   localparam int unsigned SINK_HISTOGRAM = 2;
@@ -193,12 +202,17 @@ package cm_pkg;
 
   typedef logic [TS_HIST_DEPTH-1:0][TS_W-1:0] ts_hist_t;
 
-  // Per-bank fields, indexed by bank. Base scores are signed where used.
+  // Per-bank fields, indexed by bank, then by model class. Base scores are
+  // signed where used. class_last is n_b - 1.
+  typedef logic [MODEL_CLASSES-1:0][BASE_SCORE_W-1:0] base_scores_t;
+
   typedef struct packed {
     logic                                        run;
     logic [TREE_COUNT_W-1:0]                     tree_max;
     logic [NUM_BANKS-1:0][TREE_COUNT_W-1:0]      tree_count;
-    logic [NUM_BANKS-1:0][BASE_SCORE_W-1:0]      base_score;
+    base_scores_t [NUM_BANKS-1:0]                base_score;
+    logic [NUM_BANKS-1:0][MODEL_CLASS_W-1:0]     class_last;
+    class_map_t [NUM_BANKS-1:0]                  class_map;
     logic [LATENCY_W-1:0]                        latency;
     logic [TS_W-1:0]                             sync_value;
   } global_cfg_t;
@@ -351,9 +365,11 @@ package cm_pkg;
   // ==========================================================================
   // Decision record: cm_tree to cm_rel and cm_fab
   // ==========================================================================
+  // The score is the margin m of model class 0 over the best other class
   typedef struct packed {
     logic                      valid;
     class_e                    class_id;
+    logic [MODEL_CLASS_W-1:0]  model_class;
     logic                      bank;
     logic signed [SCORE_W-1:0] score;
     pulse_t                    pulse;
@@ -428,6 +444,7 @@ package cm_pkg;
   typedef struct packed {
     logic [CHANNEL_W-1:0]      channel;
     class_e                    class_id;
+    logic [MODEL_CLASS_W-1:0]  model_class;
     logic                      bank;
     logic [SEQ_W-1:0]          seq;
     logic signed [SCORE_W-1:0] score;
