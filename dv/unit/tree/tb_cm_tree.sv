@@ -301,7 +301,7 @@ module tb_cm_tree;
                                 input bit random_thresholds);
     tree_counts[bank] = trees;
     global_cfg.tree_count[bank] = TREE_COUNT_W'(trees);
-    global_cfg.base_score[bank] = BASE_SCORE_W'(base);
+    global_cfg.base_score[bank][0] = BASE_SCORE_W'(base);
     register_write(REG_BANK_SEL, bank);
     register_write(REG_MODEL, trees);
     register_write(REG_BASE_SCORE, base & 'hFFFF);
@@ -318,7 +318,7 @@ module tb_cm_tree;
   task automatic scramble_bank(input int bank);
     tree_counts[bank] = $urandom_range(MAX_TREES, 1);
     global_cfg.tree_count[bank] = TREE_COUNT_W'(tree_counts[bank]);
-    global_cfg.base_score[bank] = BASE_SCORE_W'($urandom());
+    global_cfg.base_score[bank][0] = BASE_SCORE_W'($urandom());
     for (int c = 0; c < NUM_CHAN; c++) begin
       channel_cfg[c].score_threshold[bank] = SCORE_W'(random_threshold());
     end
@@ -718,6 +718,9 @@ module tb_cm_tree;
     issue        = '0;
     model_access = '0;
     global_cfg   = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      global_cfg.class_map[b] = CLASS_MAP_RESET;
+    end
     channel_cfg  = '0;
     for (int c = 0; c < NUM_CHAN; c++) begin
       channel_cfg[c].enable = 1'b1;
