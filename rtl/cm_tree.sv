@@ -297,25 +297,42 @@ module cm_tree
   // ==========================================================================
   // Leaf sum
   // ==========================================================================
+  // One accumulator per model class and one adder. The first tree of a pulse
+  // loads every accumulator with its bank's base score and adds its leaf to
+  // class 0. Tree t adds to class t mod n_b, counted here by a wrap counter:
+  // the first tree is class 0, and each later tree takes the class after the
+  // one before, back to 0 after class_last of the bank.
   typedef struct packed {
     logic         last;
     logic         bank;
     feature_vec_t features;
   } sum_context_t;
 
-  logic         [ LEAF_PAIR_W-1:0] leaf_pair;
-  logic signed  [      LEAF_W-1:0] leaf;
-  logic signed  [BASE_SCORE_W-1:0] base_score;
-  logic signed  [     SCORE_W-1:0] score_start;
-  logic signed  [     SCORE_W-1:0] score_next;
-  logic                            sum_valid_q;
-  sum_context_t                    sum_context_q;
-  logic signed  [     SCORE_W-1:0] sum_score_q;
+  typedef logic signed [SCORE_W-1:0] score_t;
+
+  logic         [  LEAF_PAIR_W-1:0] leaf_pair;
+  logic signed  [       LEAF_W-1:0] leaf;
+  base_scores_t                     sum_base_scores;
+  logic         [MODEL_CLASS_W-1:0] sum_class_last;
+  logic         [MODEL_CLASS_W-1:0] tree_class;
+  logic         [MODEL_CLASS_W-1:0] class_next_q;
+  score_t       [MODEL_CLASSES-1:0] base_start;
+  score_t                           score_start;
+  score_t                           score_next;
+  logic                             sum_valid_q;
+  sum_context_t                     sum_context_q;
+  score_t       [MODEL_CLASSES-1:0] score_d;
+  score_t       [MODEL_CLASSES-1:0] score_q;
 
   assign leaf_pair = bank_leaf_pair[leaf_context_q.bank];
   assign leaf = leaf_context_q.branch ? leaf_pair[LEAF_PAIR_W-1:LEAF_W] : leaf_pair[LEAF_W-1:0];
-  assign base_score = $signed(regs_tree_global_i.base_score[leaf_context_q.bank]);
-  assign score_start = leaf_context_q.first ? SCORE_W'(base_score) : sum_score_q;
+  assign sum_base_scores = regs_tree_global_i.base_score[leaf_context_q.bank];
+  assign sum_class_last = regs_tree_global_i.class_last[leaf_context_q.bank];
+  assign tree_class = leaf_context_q.first ? '0 : class_next_q;
+
+  // The accumulator mux: the class's running score, or the base score of
+  // class 0 for the first tree
+  assign score_start = leaf_context_q.first ? base_start[0] : score_q[class_next_q];
   assign score_next = score_start + SCORE_W'(leaf);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,8 +353,24 @@ module cm_tree
 
   always_ff @(posedge clk_i) begin
     if (leaf_valid_q) begin
-      sum_score_q <= score_next;
+      class_next_q <= (tree_class == sum_class_last) ? '0 : tree_class + MODEL_CLASS_W'(1);
     end
+  end
+
+  // The sum goes to the tree's class. The others keep their score, or take
+  // their base score at the first tree, so the late sum passes one mux.
+  for (genvar k = 0; k < MODEL_CLASSES; k++) begin : g_score
+    logic   write_sum;
+    score_t score_hold;
+
+    assign base_start[k] = SCORE_W'($signed(sum_base_scores[k]));
+    assign write_sum = leaf_valid_q && tree_class == MODEL_CLASS_W'(k);
+    assign score_hold = (leaf_valid_q && leaf_context_q.first) ? base_start[k] : score_q[k];
+    assign score_d[k] = write_sum ? score_next : score_hold;
+  end
+
+  always_ff @(posedge clk_i) begin
+    score_q <= score_d;
   end
 
   // ==========================================================================
@@ -406,17 +439,92 @@ module cm_tree
   // ==========================================================================
   // Class decision
   // ==========================================================================
-  logic                      decide;
-  logic signed [SCORE_W-1:0] score_threshold;
-  logic                      neutron;
-  feature_t                  flags;
-  class_e                    class_id;
+  // Model class 0 wins when m = s_0 - max(s_1..s_(n-1)) is at least the
+  // threshold, that is when s_0 - s_k - thr >= 0 for every active k (s_0 -
+  // thr >= 0 for n_b = 1, where s_1 stands in as 0). Each test is a 3:2 row
+  // and the sign of a 26-bit sum, made beside the differences d_k = s_0 - s_k
+  // and the compares of s_1..s_3 that pick the best other class.
+  localparam int unsigned TEST_W = SCORE_W + 2;
+
+  typedef logic signed [TEST_W-1:0] test_t;
+
+  logic                           decide;
+  logic       [MODEL_CLASS_W-1:0] class_last;
+  class_map_t                     class_map;
+  score_t                         score_threshold;
+  test_t                          first_wide;
+  test_t                          threshold_wide;
+  score_t     [MODEL_CLASSES-1:1] score_other;
+  logic       [MODEL_CLASSES-1:1] class_active;
+  logic       [MODEL_CLASSES-1:1] beats_other;
+  score_t     [MODEL_CLASSES-1:1] difference;
+  logic                           one_over_two;
+  logic                           one_over_three;
+  logic                           two_over_three;
+  logic       [MODEL_CLASS_W-1:0] best;
+  logic                           first_wins;
+  logic       [MODEL_CLASS_W-1:0] winner;
+  score_t                         margin;
+  feature_t                       flags;
+  class_e                         class_id;
 
   assign decide = sum_valid_q && sum_context_q.last;
+  assign class_last = regs_tree_global_i.class_last[sum_context_q.bank];
+  assign class_map = regs_tree_global_i.class_map[sum_context_q.bank];
   assign score_threshold = $signed(
       regs_tree_channel_i[CHAN_W'(record.channel)].score_threshold[sum_context_q.bank]
   );
-  assign neutron = sum_score_q >= score_threshold;
+
+  // s_1 is taken as 0 for n_b = 1, so test 1 is s_0 - thr and d_1 is s_0
+  assign score_other = {score_q[3], score_q[2], (class_last == '0) ? score_t'(0) : score_q[1]};
+  assign class_active = {class_last == 2'd3, class_last >= 2'd2, 1'b1};
+
+  // Operands sign-extended to the test width
+  assign first_wide = {{2{score_q[0][SCORE_W-1]}}, score_q[0]};
+  assign threshold_wide = {{2{score_threshold[SCORE_W-1]}}, score_threshold};
+
+  for (genvar k = 1; k < MODEL_CLASSES; k++) begin : g_test
+    test_t other_wide;
+    test_t test;
+
+    assign other_wide = {{2{score_other[k][SCORE_W-1]}}, score_other[k]};
+    assign test = first_wide - other_wide - threshold_wide;
+    assign beats_other[k] = !test[TEST_W-1] || !class_active[k];
+    assign difference[k] = score_q[0] - score_other[k];
+  end
+
+  // Best other class: the largest s_k of k = 1..max(n_b, 2) - 1, the lowest
+  // k on a tie
+  assign one_over_two   = $signed(score_q[1]) >= $signed(score_q[2]);
+  assign one_over_three = $signed(score_q[1]) >= $signed(score_q[3]);
+  assign two_over_three = $signed(score_q[2]) >= $signed(score_q[3]);
+
+  always_comb begin
+    best = MODEL_CLASS_W'(1);
+    if (class_last == 2'd2) begin
+      best = one_over_two ? MODEL_CLASS_W'(1) : MODEL_CLASS_W'(2);
+    end else if (class_last == 2'd3) begin
+      if (one_over_two && one_over_three) begin
+        best = MODEL_CLASS_W'(1);
+      end else if (two_over_three) begin
+        best = MODEL_CLASS_W'(2);
+      end else begin
+        best = MODEL_CLASS_W'(3);
+      end
+    end
+  end
+
+  assign first_wins = &beats_other;
+  assign winner = first_wins ? '0 : best;
+
+  always_comb begin
+    case (best)
+      2'd2:    margin = difference[2];
+      2'd3:    margin = difference[3];
+      default: margin = difference[1];
+    endcase
+  end
+
   assign flags = sum_context_q.features[FEAT_FLAGS];
 
   always_comb begin
@@ -424,10 +532,8 @@ module cm_tree
       class_id = CLASS_SATURATED;
     end else if (flags[FLAG_PILEUP]) begin
       class_id = CLASS_PILEUP;
-    end else if (neutron) begin
-      class_id = CLASS_NEUTRON;
     end else begin
-      class_id = CLASS_GAMMA;
+      class_id = class_map[winner];
     end
   end
 
@@ -447,8 +553,9 @@ module cm_tree
       decision_q <= '{
           valid: 1'b1,
           class_id: class_id,
+          model_class: winner,
           bank: sum_context_q.bank,
-          score: sum_score_q,
+          score: margin,
           pulse: '{
               channel: record.channel,
               features: sum_context_q.features,
