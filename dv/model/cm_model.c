@@ -22,6 +22,7 @@ typedef struct {
   int      class_id;
   int      late;
   int      bank;
+  int      model_class;
   int32_t  score;
   int32_t  energy;
 } record_t;
@@ -51,7 +52,6 @@ typedef struct {
 // One model bank: everything that classifies a pulse
 typedef struct {
   uint32_t trees;
-  uint32_t base_score;
   uint32_t threshold[CMM_CHANNELS];
   uint32_t node[CMM_TREES][CMM_NODES];
   uint32_t leaf[CMM_TREES][CMM_LEAF_PAIRS];
@@ -178,7 +178,7 @@ enum {
   REG_LATENCY        = 0x010,
   REG_LATENCY_MIN    = 0x014,
   REG_MODEL          = 0x018,
-  REG_BASE_SCORE     = 0x01C,
+  REG_BASE_SCORE     = CMM_REG_BASE_SCORE,
   REG_SYNC_LO        = 0x020,
   REG_SYNC_HI        = 0x024,
   REG_TS_LO          = 0x028,
@@ -201,7 +201,11 @@ enum {
   REG_SWAP_CTRL      = 0x06C,
   REG_SWAP_LO        = 0x070,
   REG_SWAP_HI        = 0x074,
-  REG_BANK_STATUS    = 0x078
+  REG_BANK_STATUS    = 0x078,
+  REG_CLASSES        = CMM_REG_CLASSES,
+  REG_BASE_SCORE_1   = CMM_REG_BASE_SCORE_1,
+  REG_BASE_SCORE_2   = CMM_REG_BASE_SCORE_2,
+  REG_BASE_SCORE_3   = CMM_REG_BASE_SCORE_3
 };
 
 // Bank states of BANK_STATUS
@@ -341,7 +345,7 @@ static int tree_limit(void) {
   return (int)(model.tree_max & 0x7F);
 }
 
-static int bank_trees(int bank) {
+int cmm_bank_trees(int bank) {
   return (int)(model.bank[bank & 1].trees & 0x7F);
 }
 
@@ -467,40 +471,24 @@ static int node_branch(uint32_t word, const int *features) {
   return features[i] >= ((int32_t)((word & 0x1FFFFF) << 11) >> 11);
 }
 
-static int32_t tree_score(const int *features, int bank_index) {
-  const bank_t *bank  = &model.bank[bank_index & 1];
-  int32_t       score = (int16_t)(bank->base_score & 0xFFFF);
-  int           trees = (int)(bank->trees & 0x7F);
-  int           tree;
+int32_t cmm_tree_leaf(const int *features, int bank_index, int tree) {
+  const bank_t *bank   = &model.bank[bank_index & 1];
+  int           path   = 0;
+  int           branch = 0;
+  int           level;
 
-  for (tree = 0; tree < trees; tree++) {
-    int path = 0;
-    int level;
-    int branch = 0;
-    for (level = 0; level < 6; level++) {
-      branch = node_branch(bank->node[tree][(1 << level) - 1 + path], features);
-      if (level < 5) {
-        path = 2 * path + branch;
-      }
+  for (level = 0; level < 6; level++) {
+    branch = node_branch(bank->node[tree][(1 << level) - 1 + path], features);
+    if (level < 5) {
+      path = 2 * path + branch;
     }
-    score += (int16_t)((bank->leaf[tree][path] >> (branch ? 16 : 0)) & 0xFFFF);
   }
-  return score;
+  return (int16_t)((bank->leaf[tree][path] >> (branch ? 16 : 0)) & 0xFFFF);
 }
 
-static int32_t bank_threshold(int bank_index, int ch) {
+int32_t cmm_bank_threshold(int bank_index, int ch) {
   uint32_t value = model.bank[bank_index & 1].threshold[ch] & 0xFFFFFF;
   return (int32_t)(value << 8) >> 8;
-}
-
-static int classify(const int *features, int32_t score, int ch, int bank_index) {
-  if (features[7] & 1) {
-    return CMM_SATURATED;
-  }
-  if (features[7] & 2) {
-    return CMM_PILEUP;
-  }
-  return score >= bank_threshold(bank_index, ch) ? CMM_NEUTRON : CMM_GAMMA;
 }
 
 // ============================================================================
@@ -723,7 +711,7 @@ static void pack_record(record_t *record, const cmm_pulse_t *pulse) {
 
   word[0] = (uint64_t)(pulse->channel & 0xF) | ((uint64_t)(record->class_id & 3) << 4) |
             ((uint64_t)(record->bank & 1) << 6) | ((uint64_t)pulse->seq << 8) | ((uint64_t)((uint32_t)record->score & 0xFFFFFF) << 24) |
-            ((uint64_t)(pulse->stamp & 0x1FFF) << 48);
+            ((uint64_t)(pulse->stamp & 0x1FFF) << 48) | ((uint64_t)(record->model_class & 3) << 61);
   word[1] = (uint64_t)(pulse->fraction & 0xF) | ((pulse->time_base & CMM_TS_MASK) << 4);
   word[2] = ((uint64_t)pulse->features[0] & mask21) | (((uint64_t)pulse->features[1] & mask21) << 21) |
             (((uint64_t)pulse->features[2] & mask21) << 42);
@@ -746,26 +734,29 @@ static uint64_t span_busy(const issue_span_t *span) {
 
 // Returns the pulse's tree count, the edges it occupies the engine
 static int issue(const cmm_pulse_t *pulse, int64_t edge) {
-  record_t record;
-  int      features[CMM_FEATURES];
-  int64_t  distance;
-  int      index;
-  int      trees;
+  record_t       record;
+  cmm_decision_t decision;
+  int            features[CMM_FEATURES];
+  int64_t        distance;
+  int            index;
+  int            trees;
 
   for (index = 0; index < CMM_FEATURES; index++) {
     features[index] = pulse->features[index];
   }
   memset(&record, 0, sizeof(record));
-  record.bank     = bank_of(pulse->port_edge);
-  trees           = bank_trees(record.bank);
-  record.channel  = pulse->channel;
-  record.slot     = pulse->slot_edge;
-  record.hold     = pulse->hold_edge;
-  record.issue    = edge;
-  record.decide   = edge + trees - 1 + CMM_ENGINE_DEPTH;
-  record.score    = tree_score(features, record.bank);
-  record.class_id = classify(features, record.score, pulse->channel, record.bank);
-  record.energy   = pulse->features[6];
+  record.bank        = bank_of(pulse->port_edge);
+  trees              = cmm_bank_trees(record.bank);
+  record.channel     = pulse->channel;
+  record.slot        = pulse->slot_edge;
+  record.hold        = pulse->hold_edge;
+  record.issue       = edge;
+  record.decide      = edge + trees - 1 + CMM_ENGINE_DEPTH;
+  cmm_decide(features, pulse->channel, record.bank, &decision);
+  record.score       = decision.margin;
+  record.class_id    = decision.class_id;
+  record.model_class = decision.model_class;
+  record.energy      = pulse->features[6];
 
   // Release on the 13-bit counter, so a late decision is judged modulo 8192
   distance = (pulse->port_edge + (int64_t)model.latency - record.decide) % CMM_STAMP_MOD;
@@ -958,6 +949,7 @@ void cm_model_reset(void) {
   free(model.strobes.items);
   memset(&model, 0, sizeof(model));
   cmm_front_reset();
+  cmm_class_reset();
   wave_reset();
   if (ratio_log) {
     fflush(ratio_log);
@@ -1145,11 +1137,17 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_BASE_SCORE:
+    case REG_CLASSES:
+    case REG_BASE_SCORE_1:
+    case REG_BASE_SCORE_2:
+    case REG_BASE_SCORE_3:
       if (!page_writable(edge, idle)) {
         return refuse_busy();
       }
-      model.bank[model.bank_sel].base_score =
-          merge(model.bank[model.bank_sel].base_score, data, strb) & 0xFFFF;
+      value = merge(cmm_class_read(model.bank_sel, offset), data, strb);
+      if (cmm_class_write(model.bank_sel, offset, value)) {
+        return refuse_busy();
+      }
       return 0;
 
     case REG_TREE_MAX:
@@ -1473,7 +1471,7 @@ static int mapped(int addr) {
   if (addr >= 0x0100 && addr < 0x0180) {
     return (addr & 0x3F) <= RING_DROPS;
   }
-  return addr <= REG_BANK_STATUS;
+  return addr <= REG_BASE_SCORE_3;
 }
 
 int cm_model_apb_read_error(int addr, int idle) {
@@ -1519,12 +1517,16 @@ static int swap_register_read(int offset, uint32_t *data) {
 static int read_global(int offset, uint32_t *data) {
   switch (offset) {
     case REG_ID:            *data = 0x43505344; return 1;
-    case REG_VERSION:       *data = 0x00020000; return 1;
+    case REG_VERSION:       *data = 0x00030000; return 1;
     case REG_CTRL:          *data = model.ctrl; return 1;
     case REG_LATENCY:       *data = model.latency; return 1;
     case REG_LATENCY_MIN:   *data = (uint32_t)latency_min(); return 1;
     case REG_MODEL:         *data = model.bank[model.bank_sel].trees; return 1;
-    case REG_BASE_SCORE:    *data = model.bank[model.bank_sel].base_score; return 1;
+    case REG_BASE_SCORE:
+    case REG_CLASSES:
+    case REG_BASE_SCORE_1:
+    case REG_BASE_SCORE_2:
+    case REG_BASE_SCORE_3:  *data = cmm_class_read(model.bank_sel, offset); return 1;
     case REG_TREE_MAX:      *data = model.tree_max; return 1;
     case REG_BANK_SEL:      *data = model.bank_sel; return 1;
     case REG_SWAP_LO:       *data = model.swap_lo; return 1;
@@ -1632,7 +1634,8 @@ void cm_model_advance(int64_t edge) {
 // ============================================================================
 int cm_model_next_strobe(int *ch, int *class_id, int64_t *edge) {
   const strobe_t *top;
-  int             shortest = bank_trees(0) < bank_trees(1) ? bank_trees(0) : bank_trees(1);
+  int             shortest = cmm_bank_trees(0) < cmm_bank_trees(1) ? cmm_bank_trees(0)
+                                                                    : cmm_bank_trees(1);
 
   if (!model.strobes.count) {
     return 0;
@@ -1707,23 +1710,6 @@ uint32_t cm_model_counter(int ch, int which) {
     case 5:  return chan->crossings_after;
     default: return 0;
   }
-}
-
-// ============================================================================
-// Tree evaluation
-// ============================================================================
-int cm_model_eval_bank(const int *features, int ch, int bank, int *score) {
-  int32_t value = tree_score(features, bank & 1);
-
-  if (ch < 0 || ch >= CMM_CHANNELS) {
-    ch = 0;
-  }
-  *score = value;
-  return classify(features, value, ch, bank & 1);
-}
-
-int cm_model_eval(const int *features, int ch, int *score) {
-  return cm_model_eval_bank(features, ch, cm_model_active_bank(), score);
 }
 
 // ============================================================================
@@ -1920,6 +1906,7 @@ static void wave_reset(void) {
 }
 
 // The header reuses the event record's fields, with N in place of the stamp
+// and the model class kept in bits 62:61
 static void wave_request(const record_t *record, int length) {
   wave_request_t   request;
   const cmm_cfg_t *cfg = &cmm_front.cfg[record->channel];
@@ -1934,7 +1921,7 @@ static void wave_request(const record_t *record, int length) {
   request.length    = length;
   request.decide    = record->decide;
   request.start     = (record->slot - wave.seed_slot[ch]) / 2 - cfg->pre;
-  request.header[0] = (word0 & 0x0000FFFFFFFFFFFFull) | ((uint64_t)length << 48);
+  request.header[0] = (word0 & 0x6000FFFFFFFFFFFFull) | ((uint64_t)length << 48);
   request.header[1] = (word1 & 0x000FFFFFFFFFFFFFull) | (flags << 52);
   request.gate      = wave.seed_slot[ch] + 2 * request.start;
   if (!wave.seeded[ch]) {

@@ -117,9 +117,14 @@ void cm_model_ring_draining(int ring, int draining);
 // Tree evaluation
 // ============================================================================
 
-// Score and class of one feature vector on model bank `bank` (0 or 1) for
+// Decision class of one feature vector on model bank `bank` (0 or 1) for
 // channel `ch`, with flags taken from features[7]: the bank's T_b trees, its
-// base score and its threshold for the channel. Returns the class.
+// n_b base scores, its threshold for the channel and its class map. *margin
+// is the margin m of model class 0 (the record's score) and *model_class the
+// winning model class, which is set also when a flag decides.
+int cm_model_eval_multi(const int *features, int ch, int bank, int *margin, int *model_class);
+
+// As cm_model_eval_multi, with the margin in *score.
 int cm_model_eval_bank(const int *features, int ch, int bank, int *score);
 
 // As cm_model_eval_bank on the active bank, which is bank 0 unless a swap

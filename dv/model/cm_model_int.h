@@ -30,6 +30,8 @@
 #define CMM_STAMP_MOD     8192
 #define CMM_CLEAR_CYCLES  4096
 
+#define CMM_MODEL_CLASSES 4
+
 #define CMM_TS_MASK       ((((uint64_t)1) << 48) - 1)
 #define CMM_NEVER         INT64_MAX
 
@@ -38,6 +40,13 @@ enum { CMM_START, CMM_ARMED, CMM_DEAD, CMM_WAIT_REARM, CMM_RECOVER };
 
 // Classes
 enum { CMM_GAMMA = 0, CMM_NEUTRON = 1, CMM_PILEUP = 2, CMM_SATURATED = 3 };
+
+// Model page registers of the model classes
+#define CMM_REG_BASE_SCORE   0x01C
+#define CMM_REG_CLASSES      0x07C
+#define CMM_REG_BASE_SCORE_1 0x080
+#define CMM_REG_BASE_SCORE_2 0x084
+#define CMM_REG_BASE_SCORE_3 0x088
 
 // ============================================================================
 // Decoded channel configuration
@@ -174,6 +183,25 @@ int     cmm_front_busy(void);
 
 // Called by the front end when a pulse's features are complete
 void    cmm_engine_hold(const cmm_pulse_t *pulse);
+
+// Tree walk and bank fields of the engine
+int     cmm_bank_trees(int bank);
+int32_t cmm_tree_leaf(const int *features, int bank, int tree);
+int32_t cmm_bank_threshold(int bank, int ch);
+
+// Model classes of a bank and the decision of one pulse
+typedef struct {
+  int32_t margin;
+  int     model_class;
+  int     class_id;
+} cmm_decision_t;
+
+void     cmm_class_reset(void);
+int      cmm_class_register(int offset);
+uint32_t cmm_class_read(int bank, int offset);
+int      cmm_class_write(int bank, int offset, uint32_t value);
+int      cmm_class_count(int bank);
+void     cmm_decide(const int *features, int ch, int bank, cmm_decision_t *decision);
 
 int64_t cmm_floor_shift(int64_t value, int shift);
 int32_t cmm_sat21(int64_t value);

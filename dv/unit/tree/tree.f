@@ -14,4 +14,5 @@ dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_tree_checker.sv
 dv/unit/tree/tb_cm_tree.sv
 dv/model/cm_model.c
+dv/model/cm_model_class.c
 dv/model/cm_model_front.c
