@@ -12,8 +12,11 @@
 static void usage(void) {
   fprintf(stderr,
           "usage: cm_feature_dump SAMPLES.bin [--apb FILE]... [--ratio-log FILE]\n"
+          "       cm_feature_dump --vectors COUNT --seed N --rate CPS --out FILE\n"
           "feeds the 16-bit codes to channel 0 of the reference model and prints\n"
-          "one line per record: channel class score f0 .. f7 time_base fraction\n");
+          "one line per record:\n"
+          "channel class score f0 .. f7 time_base fraction model_class\n"
+          "or writes the features f0 .. f7 of COUNT records of generated pulses\n");
   exit(2);
 }
 
@@ -23,8 +26,9 @@ static int32_t field21(uint64_t word, int lsb) {
 }
 
 static void load_apb(const char *path) {
-  FILE *file = fopen(path, "r");
-  char  line[512];
+  FILE    *file = fopen(path, "r");
+  char     line[512];
+  uint32_t trees, latency;
 
   if (!file) {
     fprintf(stderr, "cm_feature_dump: cannot open %s\n", path);
@@ -47,6 +51,14 @@ static void load_apb(const char *path) {
     }
   }
   fclose(file);
+
+  // T_max back down to the model's T_b, and L raised to L_min when T_b needs it
+  cm_model_apb_read(0x018, &trees);
+  cm_model_apb_write(0x064, trees, 0xF, 0, 1);
+  cm_model_apb_read(0x014, &latency);
+  if (latency > 1024) {
+    cm_model_apb_write(0x010, latency, 0xF, 0, 1);
+  }
 }
 
 static void print_records(void) {
@@ -59,14 +71,44 @@ static void print_records(void) {
     for (index = 0; index < 5; index++) {
       word[index] = ((uint64_t)words[2 * index + 1] << 32) | words[2 * index];
     }
-    printf("%d %d %d %d %d %d %d %d %d %d %d %" PRIu64 " %d\n",
+    printf("%d %d %d %d %d %d %d %d %d %d %d %" PRIu64 " %d %d\n",
            (int)(word[0] & 0xF), (int)((word[0] >> 4) & 3),
            (int)((int32_t)((uint32_t)(word[0] >> 24) << 8) >> 8),
            field21(word[2], 0), field21(word[2], 21), field21(word[2], 42),
            field21(word[3], 0), field21(word[3], 21), field21(word[3], 42),
            field21(word[4], 0), field21(word[4], 21),
-           word[1] >> 4, (int)(word[1] & 0xF));
+           word[1] >> 4, (int)(word[1] & 0xF), (int)((word[0] >> 61) & 3));
   }
+}
+
+static int vectors(int argc, char **argv) {
+  const char *out   = NULL;
+  long        count = 0;
+  long        seed  = 1;
+  double      rate  = 0.0;
+  int         arg;
+
+  for (arg = 1; arg + 1 < argc; arg += 2) {
+    if (!strcmp(argv[arg], "--vectors")) {
+      count = strtol(argv[arg + 1], NULL, 0);
+    } else if (!strcmp(argv[arg], "--seed")) {
+      seed = strtol(argv[arg + 1], NULL, 0);
+    } else if (!strcmp(argv[arg], "--rate")) {
+      rate = atof(argv[arg + 1]);
+    } else if (!strcmp(argv[arg], "--out")) {
+      out = argv[arg + 1];
+    } else {
+      usage();
+    }
+  }
+  if (arg != argc || !out || count <= 0 || rate <= 0.0) {
+    usage();
+  }
+  if (cm_feature_vectors(out, (int)seed, (int)count, rate) != count) {
+    fprintf(stderr, "cm_feature_dump: %ld vectors not written\n", count);
+    return 1;
+  }
+  return 0;
 }
 
 int main(int argc, char **argv) {
@@ -76,7 +118,14 @@ int main(int argc, char **argv) {
   int64_t m = 0, edge;
   int arg;
 
+  if (argc > 1 && !strcmp(argv[1], "--vectors")) {
+    return vectors(argc, argv);
+  }
+
+  // Channel 0 enabled with the other settings at reset, before the model
+  // files, so that L_min counts its gates
   cm_model_reset();
+  cm_model_apb_write(0x400, 0x241, 0xF, 0, 1);
   for (arg = 1; arg < argc; arg++) {
     if (!strcmp(argv[arg], "--apb") && arg + 1 < argc) {
       load_apb(argv[++arg]);
@@ -97,8 +146,8 @@ int main(int argc, char **argv) {
     return 1;
   }
 
-  // Channel 0 enabled with the other settings at reset, run from edge 0
-  if (cm_model_apb_write(0x400, 0x241, 0xF, 0, 1) || cm_model_apb_write(0x008, 1, 0xF, 0, 1)) {
+  // Run from edge 0
+  if (cm_model_apb_write(0x008, 1, 0xF, 0, 1)) {
     fprintf(stderr, "cm_feature_dump: run start refused\n");
     return 1;
   }

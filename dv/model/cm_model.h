@@ -131,6 +131,15 @@ int cm_model_eval_bank(const int *features, int ch, int bank, int *score);
 // has been made.
 int cm_model_eval(const int *features, int ch, int *score);
 
+// Writes the features of the first `count` records of generated pulses on
+// channel 0 (pulse generator seed `seed`, Poisson rate `rate_cps`, every other
+// generator and channel setting at reset) to the text file `path`, one record
+// a line: features 0 to 7 in signed decimal, separated by single spaces, with
+// no header. Returns the number of lines written, or -1 when the file cannot be
+// written. The model is reset before and after, so the caller loads its
+// model afterwards.
+int cm_feature_vectors(const char *path, int seed, int count, double rate_cps);
+
 // File to which every ratio-node evaluation is appended, one line each:
 // "fi k fj c result" in decimal. NULL or "" turns logging off.
 void cm_model_ratio_log(const char *path);

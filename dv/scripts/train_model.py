@@ -46,7 +46,9 @@ def build_tools(work):
                             str(ROOT / "dv/model/cm_feature_dump.c"),
                             str(ROOT / "dv/model/cm_model.c"),
                             str(ROOT / "dv/model/cm_model_class.c"),
-                            str(ROOT / "dv/model/cm_model_front.c")], check=True)
+                            str(ROOT / "dv/model/cm_model_front.c"),
+                            str(ROOT / "dv/model/cm_feature_vectors.c"),
+                            str(ROOT / "dv/gen/cm_pulsegen.c"), "-lm"], check=True)
 
 
 def pulses(work, name, seed, samples, rate, apb=None):

@@ -16,3 +16,5 @@ dv/unit/tree/tb_cm_tree.sv
 dv/model/cm_model.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
+dv/model/cm_feature_vectors.c
+dv/gen/cm_pulsegen.c
