@@ -22,6 +22,14 @@ The choices, node by node and word by word:
   float score is compared with the threshold, so only leaf rounding, at most
   half a step per tree and the base, moves a decision.
 
+A softmax model (a JSON with "classes") is quantized the same way, with the
+one scale taken over every leaf and every base score. MODEL, CLASSES and all
+four base scores are written. CLASSES.N is the class count, and the map
+gives each model class the decision class of its name (neutron, gamma or
+pile-up), with an unused class mapped to gamma. The threshold applies to the
+margin m of model class 0, so a float threshold of 0 (class 0 wins when its
+float score is the highest) becomes 0.
+
 Each output line is ADDR DATA in hexadecimal. A summary of the choices goes
 to standard error.
 """
@@ -47,6 +55,10 @@ TREE_STRIDE = 0x200
 LEAF_OFFSET = 0x100
 REG_MODEL = 0x0018
 REG_BASE_SCORE = 0x001C
+REG_CLASSES = 0x007C
+REG_BASE_SCORES = (0x001C, 0x0080, 0x0084, 0x0088)
+MODEL_CLASSES = 4
+CLASS_CODES = {"gamma": 0, "neutron": 1, "pile-up": 2}
 CH_SCORE_THRESHOLD = 0x0428
 CHANNEL_STRIDE = 0x40
 CHANNELS = 16
@@ -88,8 +100,14 @@ def node_word(node):
 # ============================================================================
 # Scores
 # ============================================================================
+def base_scores(model):
+    if "classes" in model:
+        return [float(value) for value in model["base_scores"]]
+    return [float(model["base_score"])]
+
+
 def leaf_scale(model):
-    largest = abs(float(model["base_score"]))
+    largest = max(abs(value) for value in base_scores(model))
     for tree in model["trees"]:
         largest = max([largest] + [abs(float(value)) for value in tree["leaves"]])
     return LEAF_MAX / largest if largest > 0.0 else 1.0
@@ -101,6 +119,14 @@ def quantize_leaf(value, scale):
 
 def quantize_score_threshold(threshold, scale):
     return min(max(math.ceil(threshold * scale), SCORE_MIN), SCORE_MAX)
+
+
+def classes_word(names):
+    word = len(names)
+    for k in range(MODEL_CLASSES):
+        code = CLASS_CODES[names[k]] if k < len(names) else CLASS_CODES["gamma"]
+        word |= code << (8 + 2 * k)
+    return word
 
 
 # ============================================================================
@@ -116,6 +142,13 @@ def main():
     trees = model["trees"]
     if not 1 <= len(trees) <= 64:
         print(f"quantize_model: {len(trees)} trees, the block takes 1 to 64", file=sys.stderr)
+        return 1
+    if "classes" in model and not (1 <= model["classes"] <= MODEL_CLASSES and
+                                   len(model["class_names"]) == model["classes"] and
+                                   len(model["base_scores"]) == model["classes"] and
+                                   set(model["class_names"]) <= set(CLASS_CODES)):
+        print("quantize_model: the classes, class names and base scores do not agree",
+              file=sys.stderr)
         return 1
 
     scale = leaf_scale(model)
@@ -148,16 +181,20 @@ def main():
             word = (leaves[2 * pair] & 0xFFFF) | ((leaves[2 * pair + 1] & 0xFFFF) << 16)
             lines.append(f"{window + LEAF_OFFSET + 4 * pair:04X} {word:08X}")
 
-    base = quantize_leaf(float(model["base_score"]), scale)
+    bases = [quantize_leaf(value, scale) for value in base_scores(model)]
     threshold = quantize_score_threshold(float(model["score_threshold"]), scale)
     lines.append(f"{REG_MODEL:04X} {len(trees):08X}")
-    lines.append(f"{REG_BASE_SCORE:04X} {base & 0xFFFF:08X}")
+    if "classes" in model:
+        lines.append(f"{REG_CLASSES:04X} {classes_word(model['class_names']):08X}")
+        bases += [0] * (MODEL_CLASSES - len(bases))
+    for address, base in zip(REG_BASE_SCORES, bases):
+        lines.append(f"{address:04X} {base & 0xFFFF:08X}")
     for channel in range(CHANNELS):
         lines.append(f"{CH_SCORE_THRESHOLD + CHANNEL_STRIDE * channel:04X} {threshold & 0xFFFFFF:08X}")
     Path(args.apb).write_text("\n".join(lines) + "\n")
 
-    print(f"{len(trees)} trees, leaf scale {scale:.6f} per unit score, base score {base}, "
-          f"score threshold {threshold}", file=sys.stderr)
+    print(f"{len(trees)} trees, leaf scale {scale:.6f} per unit score, base scores "
+          f"{', '.join(str(base) for base in bases)}, score threshold {threshold}", file=sys.stderr)
     print(f"largest leaf rounding {leaf_error:.4f} steps, largest ratio error {ratio_error:.3e}",
           file=sys.stderr)
     print("ratio nodes by shift: " +
