@@ -72,7 +72,7 @@ module cm_regs
   // Constants
   // ==========================================================================
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_5344;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0002_0000;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0003_0000;
   localparam int unsigned IRQ_W = 14;
   localparam int unsigned LMIN_W = LATENCY_W + 1;
   localparam int unsigned NUM_RINGS = 2;
@@ -108,7 +108,11 @@ module cm_regs
     G_SWAP_CTRL      = 6'd27,
     G_SWAP_LO        = 6'd28,
     G_SWAP_HI        = 6'd29,
-    G_BANK_STATUS    = 6'd30
+    G_BANK_STATUS    = 6'd30,
+    G_CLASSES        = 6'd31,
+    G_BASE_SCORE_1   = 6'd32,
+    G_BASE_SCORE_2   = 6'd33,
+    G_BASE_SCORE_3   = 6'd34
   } global_reg_e;
 
   typedef enum int unsigned {
@@ -221,7 +225,7 @@ module cm_regs
   assign channel_offset = request_addr[5:2];
   assign model_word = request_addr[8:2];
 
-  assign global_mapped = in_global && (request_addr[7:2] <= 6'(G_BANK_STATUS));
+  assign global_mapped = in_global && (request_addr[7:2] <= 6'(G_BASE_SCORE_3));
   assign ring_mapped = in_ring && !request_addr[5];
   assign model_mapped   = in_model && ((model_word < 7'd63) ||
                                        ((model_word >= 7'd64) && (model_word < 7'd96)));
@@ -309,19 +313,21 @@ module cm_regs
   // ==========================================================================
   // Model banks
   // ==========================================================================
-  logic                                      bank_hit;
-  logic [  APB_DATA_W-1:0]                   bank_rdata;
-  logic                                      bank_read_only;
-  logic                                      bank_idle_only;
-  logic                                      bank_range_error;
-  logic                                      bank_refuse;
-  logic                                      bank_calc_start;
-  logic [TREE_COUNT_W-1:0]                   tree_max;
-  logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count;
-  logic [   NUM_BANKS-1:0][BASE_SCORE_W-1:0] base_score;
-  logic                                      page_write_ok;
-  logic                                      window_read_ok;
-  logic                                      bank_drained;
+  logic                                               bank_hit;
+  logic         [  APB_DATA_W-1:0]                    bank_rdata;
+  logic                                               bank_read_only;
+  logic                                               bank_idle_only;
+  logic                                               bank_range_error;
+  logic                                               bank_refuse;
+  logic                                               bank_calc_start;
+  logic         [TREE_COUNT_W-1:0]                    tree_max;
+  logic         [   NUM_BANKS-1:0][ TREE_COUNT_W-1:0] tree_count;
+  base_scores_t [   NUM_BANKS-1:0]                    base_score;
+  logic         [   NUM_BANKS-1:0][MODEL_CLASS_W-1:0] class_last;
+  class_map_t   [   NUM_BANKS-1:0]                    class_map;
+  logic                                               page_write_ok;
+  logic                                               window_read_ok;
+  logic                                               bank_drained;
 
   cm_regs_bank u_bank (
       .clk_i           (clk_i),
@@ -344,6 +350,8 @@ module cm_regs
       .tree_max_o      (tree_max),
       .tree_count_o    (tree_count),
       .base_score_o    (base_score),
+      .class_last_o    (class_last),
+      .class_map_o     (class_map),
       .bank_o          (regs_arb_bank_o),
       .page_write_ok_o (page_write_ok),
       .window_read_ok_o(window_read_ok),
@@ -355,6 +363,8 @@ module cm_regs
           tree_max: tree_max,
           tree_count: tree_count,
           base_score: base_score,
+          class_last: class_last,
+          class_map: class_map,
           latency: latency_q,
           sync_value: sync_value_q
       };

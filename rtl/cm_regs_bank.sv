@@ -27,28 +27,34 @@ module cm_regs_bank
     input logic [  STAMP_W-1:0] cycle_i,
 
     // Banks
-    output logic                                             select_o,
-    output logic        [TREE_COUNT_W-1:0]                   tree_max_o,
-    output logic        [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count_o,
-    output logic        [   NUM_BANKS-1:0][BASE_SCORE_W-1:0] base_score_o,
-    output bank_state_t                                      bank_o,
-    output logic                                             page_write_ok_o,
-    output logic                                             window_read_ok_o,
-    output logic                                             drained_o
+    output logic                                               select_o,
+    output logic         [TREE_COUNT_W-1:0]                    tree_max_o,
+    output logic         [   NUM_BANKS-1:0][ TREE_COUNT_W-1:0] tree_count_o,
+    output base_scores_t [   NUM_BANKS-1:0]                    base_score_o,
+    output logic         [   NUM_BANKS-1:0][MODEL_CLASS_W-1:0] class_last_o,
+    output class_map_t   [   NUM_BANKS-1:0]                    class_map_o,
+    output bank_state_t                                        bank_o,
+    output logic                                               page_write_ok_o,
+    output logic                                               window_read_ok_o,
+    output logic                                               drained_o
 );
 
   // ==========================================================================
   // Register offsets, in words
   // ==========================================================================
   typedef enum logic [5:0] {
-    B_MODEL       = 6'd6,
-    B_BASE_SCORE  = 6'd7,
-    B_TREE_MAX    = 6'd25,
-    B_BANK_SEL    = 6'd26,
-    B_SWAP_CTRL   = 6'd27,
-    B_SWAP_LO     = 6'd28,
-    B_SWAP_HI     = 6'd29,
-    B_BANK_STATUS = 6'd30
+    B_MODEL        = 6'd6,
+    B_BASE_SCORE   = 6'd7,
+    B_TREE_MAX     = 6'd25,
+    B_BANK_SEL     = 6'd26,
+    B_SWAP_CTRL    = 6'd27,
+    B_SWAP_LO      = 6'd28,
+    B_SWAP_HI      = 6'd29,
+    B_BANK_STATUS  = 6'd30,
+    B_CLASSES      = 6'd31,
+    B_BASE_SCORE_1 = 6'd32,
+    B_BASE_SCORE_2 = 6'd33,
+    B_BASE_SCORE_3 = 6'd34
   } bank_reg_e;
 
   typedef enum logic [1:0] {
@@ -59,13 +65,17 @@ module cm_regs_bank
 
   localparam int unsigned HALF_W = TS_W / 2;
 
+  // CLASSES fields
+  localparam int unsigned CLASS_COUNT_W = MODEL_CLASS_W + 1;
+  localparam int unsigned CLASS_MAP_LSB = 8;
+
   bank_reg_e offset;
   assign offset = bank_reg_e'(offset_i);
 
   always_comb begin
     unique case (offset)
       B_MODEL, B_BASE_SCORE, B_TREE_MAX, B_BANK_SEL, B_SWAP_CTRL, B_SWAP_LO, B_SWAP_HI,
-      B_BANK_STATUS:
+      B_BANK_STATUS, B_CLASSES, B_BASE_SCORE_1, B_BASE_SCORE_2, B_BASE_SCORE_3:
       hit_o = 1'b1;
       default: hit_o = 1'b0;
     endcase
@@ -92,31 +102,42 @@ module cm_regs_bank
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic                                      select_q;
-  logic [TREE_COUNT_W-1:0]                   tree_max_q;
-  logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count_q;
-  logic [   NUM_BANKS-1:0][BASE_SCORE_W-1:0] base_score_q;
-  logic [        TS_W-1:0]                   swap_time_q;
-  logic                                      arm_request;
-  logic                                      arm_set;
-  logic                                      disarm_q;
+  logic                                               select_q;
+  logic         [TREE_COUNT_W-1:0]                    tree_max_q;
+  logic         [   NUM_BANKS-1:0][ TREE_COUNT_W-1:0] tree_count_q;
+  base_scores_t [   NUM_BANKS-1:0]                    base_score_q;
+  logic         [   NUM_BANKS-1:0][CLASS_COUNT_W-1:0] class_count_q;
+  class_map_t   [   NUM_BANKS-1:0]                    class_map_q;
+  logic         [        TS_W-1:0]                    swap_time_q;
+  logic                                               arm_request;
+  logic                                               arm_set;
+  logic                                               disarm_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      select_q     <= 1'b0;
-      tree_max_q   <= TREE_COUNT_W'(1);
-      tree_count_q <= {NUM_BANKS{TREE_COUNT_W'(1)}};
-      base_score_q <= '0;
-      swap_time_q  <= '0;
+      select_q      <= 1'b0;
+      tree_max_q    <= TREE_COUNT_W'(1);
+      tree_count_q  <= {NUM_BANKS{TREE_COUNT_W'(1)}};
+      base_score_q  <= '0;
+      class_count_q <= {NUM_BANKS{CLASS_COUNT_W'(1)}};
+      class_map_q   <= {NUM_BANKS{CLASS_MAP_RESET}};
+      swap_time_q   <= '0;
     end else if (commit_i) begin
       unique case (offset)
-        B_MODEL:      tree_count_q[select_q] <= wdata_i[TREE_COUNT_W-1:0];
-        B_BASE_SCORE: base_score_q[select_q] <= wdata_i[BASE_SCORE_W-1:0];
-        B_TREE_MAX:   tree_max_q <= wdata_i[TREE_COUNT_W-1:0];
-        B_BANK_SEL:   select_q <= wdata_i[0];
-        B_SWAP_LO:    swap_time_q[31:0] <= wdata_i;
-        B_SWAP_HI:    swap_time_q[TS_W-1:32] <= wdata_i[TS_W-33:0];
-        default:      ;
+        B_MODEL:        tree_count_q[select_q] <= wdata_i[TREE_COUNT_W-1:0];
+        B_BASE_SCORE:   base_score_q[select_q][0] <= wdata_i[BASE_SCORE_W-1:0];
+        B_BASE_SCORE_1: base_score_q[select_q][1] <= wdata_i[BASE_SCORE_W-1:0];
+        B_BASE_SCORE_2: base_score_q[select_q][2] <= wdata_i[BASE_SCORE_W-1:0];
+        B_BASE_SCORE_3: base_score_q[select_q][3] <= wdata_i[BASE_SCORE_W-1:0];
+        B_CLASSES: begin
+          class_count_q[select_q] <= wdata_i[CLASS_COUNT_W-1:0];
+          class_map_q[select_q]   <= class_map_t'(wdata_i[CLASS_MAP_LSB+:$bits(class_map_t)]);
+        end
+        B_TREE_MAX:     tree_max_q <= wdata_i[TREE_COUNT_W-1:0];
+        B_BANK_SEL:     select_q <= wdata_i[0];
+        B_SWAP_LO:      swap_time_q[31:0] <= wdata_i;
+        B_SWAP_HI:      swap_time_q[TS_W-1:32] <= wdata_i[TS_W-33:0];
+        default:        ;
       endcase
     end
   end
@@ -150,6 +171,11 @@ module cm_regs_bank
   assign tree_max_o   = tree_max_q;
   assign tree_count_o = tree_count_q;
   assign base_score_o = base_score_q;
+  assign class_map_o  = class_map_q;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_class_last
+    assign class_last_o[b] = MODEL_CLASS_W'(class_count_q[b] - CLASS_COUNT_W'(1));
+  end
 
   // ==========================================================================
   // Swap compare
@@ -252,19 +278,26 @@ module cm_regs_bank
   always_comb begin
     rdata_o = '0;
     unique case (offset)
-      B_MODEL:      rdata_o[TREE_COUNT_W-1:0] = tree_count_q[select_q];
-      B_BASE_SCORE: rdata_o[BASE_SCORE_W-1:0] = base_score_q[select_q];
-      B_TREE_MAX:   rdata_o[TREE_COUNT_W-1:0] = tree_max_q;
-      B_BANK_SEL:   rdata_o[0] = select_q;
-      B_SWAP_CTRL:  rdata_o[0] = arm_read;
-      B_SWAP_LO:    rdata_o = swap_time_q[31:0];
-      B_SWAP_HI:    rdata_o[TS_W-33:0] = swap_time_q[TS_W-1:32];
+      B_MODEL:        rdata_o[TREE_COUNT_W-1:0] = tree_count_q[select_q];
+      B_BASE_SCORE:   rdata_o[BASE_SCORE_W-1:0] = base_score_q[select_q][0];
+      B_BASE_SCORE_1: rdata_o[BASE_SCORE_W-1:0] = base_score_q[select_q][1];
+      B_BASE_SCORE_2: rdata_o[BASE_SCORE_W-1:0] = base_score_q[select_q][2];
+      B_BASE_SCORE_3: rdata_o[BASE_SCORE_W-1:0] = base_score_q[select_q][3];
+      B_CLASSES: begin
+        rdata_o[CLASS_COUNT_W-1:0]                 = class_count_q[select_q];
+        rdata_o[CLASS_MAP_LSB+:$bits(class_map_t)] = class_map_q[select_q];
+      end
+      B_TREE_MAX:     rdata_o[TREE_COUNT_W-1:0] = tree_max_q;
+      B_BANK_SEL:     rdata_o[0] = select_q;
+      B_SWAP_CTRL:    rdata_o[0] = arm_read;
+      B_SWAP_LO:      rdata_o = swap_time_q[31:0];
+      B_SWAP_HI:      rdata_o[TS_W-33:0] = swap_time_q[TS_W-1:32];
       B_BANK_STATUS: begin
         rdata_o[0]   = active_q;
         rdata_o[5:4] = code[0];
         rdata_o[7:6] = code[1];
       end
-      default:      ;
+      default:        ;
     endcase
   end
 
@@ -277,6 +310,27 @@ module cm_regs_bank
   assign count          = wdata_i[TREE_COUNT_W-1:0];
   assign count_in_range = (count != '0) && (count <= TREE_COUNT_W'(MAX_TREES));
 
+  // Class count 1 to 4, and no model class mapped to saturated
+  logic       [CLASS_COUNT_W-1:0] class_count;
+  class_map_t                     class_map;
+  logic                           class_map_ok;
+  logic                           classes_ok;
+
+  assign class_count = wdata_i[CLASS_COUNT_W-1:0];
+  assign class_map   = class_map_t'(wdata_i[CLASS_MAP_LSB+:$bits(class_map_t)]);
+
+  always_comb begin
+    class_map_ok = 1'b1;
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      if (class_map[k] == CLASS_SATURATED) begin
+        class_map_ok = 1'b0;
+      end
+    end
+  end
+
+  assign classes_ok = (class_count != '0) && (class_count <= CLASS_COUNT_W'(MODEL_CLASSES)) &&
+                      class_map_ok;
+
   always_comb begin
     read_only_o   = 1'b0;
     idle_only_o   = 1'b0;
@@ -287,7 +341,10 @@ module cm_regs_bank
         range_error_o = !count_in_range;
         refuse_o      = !page_write_ok_o || (count_in_range && (count > tree_max_q));
       end
-      B_BASE_SCORE:         refuse_o = !page_write_ok_o;
+      B_BASE_SCORE, B_BASE_SCORE_1, B_BASE_SCORE_2, B_BASE_SCORE_3: begin
+        refuse_o = !page_write_ok_o;
+      end
+      B_CLASSES:            refuse_o = !page_write_ok_o || !classes_ok;
       B_TREE_MAX: begin
         idle_only_o   = 1'b1;
         range_error_o = !count_in_range;
