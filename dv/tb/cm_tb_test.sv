@@ -1309,46 +1309,110 @@ module cm_tb_test
   // ==========================================================================
   // Selection
   // ==========================================================================
-  // Each group of tests runs in a process of its own, started by run. The
-  // simulator builds every process as one function, and one process for all
-  // tests grew too large to compile in reasonable time.
+  // Every test runs in a process of its own, started by run. The simulator
+  // builds each process as one C++ function with its tasks inlined, and the
+  // compile time of a function grows much faster than its size, so small
+  // processes keep the testbench build short.
   typedef enum int {
-    GROUP_ENGINE,
-    GROUP_RING,
-    GROUP_CAPTURE,
-    GROUP_SWAP,
-    GROUP_BANK,
-    GROUP_NONE
-  } group_e;
+    TEST_ONE_PAIR_ONE_TREE,
+    TEST_RANDOM_START,
+    TEST_ONE_PAIR_TRAINED,
+    TEST_ONE_PAIR_RANDOM,
+    TEST_BACK_TO_BACK,
+    TEST_ALL_CHANNELS_LMIN,
+    TEST_SYNC_IN_FLIGHT,
+    TEST_SAME_CYCLE_RELEASE,
+    TEST_CORNER_PULSES,
+    TEST_GATE_EDGES,
+    TEST_CONFIG_WHILE_RUNNING,
+    TEST_CHANNEL_SELECT,
+    TEST_RING_FULL,
+    TEST_RING_ERROR,
+    TEST_RESET_UNDER_TRAFFIC,
+    TEST_WATERMARK,
+    TEST_SUSTAINED_RATE,
+    TEST_HISTOGRAM,
+    TEST_BASELINE_STEP,
+    TEST_BASELINE_STEP_NO_TIMEOUT,
+    TEST_TAIL_LOSSES,
+    TEST_LOSS_ACCOUNTING,
+    TEST_HIST_CLEAR_RACE,
+    TEST_REGISTER_ACCESS,
+    TEST_HISTOGRAM_EDGES,
+    TEST_CLASSIFICATION,
+    TEST_TRAINING_CAPTURE,
+    TEST_CAPTURE_WINDOWS,
+    TEST_CAPTURE_OVERWRITE,
+    TEST_CAPTURE_WAIT,
+    TEST_WAVE_RING_FULL,
+    TEST_WAVE_RING_ERROR,
+    TEST_WAVE_RING_DISABLE,
+    TEST_CAPTURE_RESET,
+    TEST_IDLE_AW_PENDING,
+    TEST_RESTART_OLD_B,
+    TEST_RESTART_MID_ENTRY,
+    TEST_CAPTURE_DRAIN_BUDGET,
+    TEST_CAPTURE_CAPACITY,
+    TEST_BANK_SWAP_SUSTAINED,
+    TEST_BANK_SWAP_BOUNDARY,
+    TEST_BANK_SWAP_HISTOGRAM,
+    TEST_BANK_ACCESS_RULES,
+    TEST_NONE
+  } test_e;
 
-  string  run_name;
-  group_e run_group = GROUP_NONE;
-  bit     run_done;
-  int     run_trees;
-  int     run_microseconds;
-  int     run_record_target;
+  string run_name;
+  test_e run_test = TEST_NONE;
+  bit    run_done;
+  int    run_trees;
+  int    run_microseconds;
+  int    run_record_target;
 
-  function automatic group_e group_of(string name);
+  function automatic test_e test_of(string name);
     case (name)
-      "one_pair_one_tree", "random_start", "one_pair_trained", "one_pair_random",
-      "back_to_back", "all_channels_lmin", "sync_in_flight", "same_cycle_release",
-      "corner_pulses", "gate_edges", "config_while_running", "channel_select":
-      return GROUP_ENGINE;
-      "ring_full", "ring_error", "reset_under_traffic", "watermark", "sustained_rate",
-      "histogram", "baseline_step", "baseline_step_no_timeout", "tail_losses",
-      "loss_accounting", "hist_clear_race", "register_access", "histogram_edges",
-      "classification":
-      return GROUP_RING;
-      "training_capture", "capture_windows", "capture_overwrite", "capture_wait",
-      "wave_ring_full", "wave_ring_error", "wave_ring_disable", "capture_reset",
-      "idle_aw_pending", "restart_old_b", "restart_mid_entry", "capture_drain_budget",
-      "capture_capacity":
-      return GROUP_CAPTURE;
-      "bank_swap_sustained", "bank_swap_boundary", "bank_swap_histogram":
-      return GROUP_SWAP;
-      "bank_access_rules":
-      return GROUP_BANK;
-      default: return GROUP_NONE;
+      "one_pair_one_tree":        return TEST_ONE_PAIR_ONE_TREE;
+      "random_start":             return TEST_RANDOM_START;
+      "one_pair_trained":         return TEST_ONE_PAIR_TRAINED;
+      "one_pair_random":          return TEST_ONE_PAIR_RANDOM;
+      "back_to_back":             return TEST_BACK_TO_BACK;
+      "all_channels_lmin":        return TEST_ALL_CHANNELS_LMIN;
+      "sync_in_flight":           return TEST_SYNC_IN_FLIGHT;
+      "same_cycle_release":       return TEST_SAME_CYCLE_RELEASE;
+      "corner_pulses":            return TEST_CORNER_PULSES;
+      "gate_edges":               return TEST_GATE_EDGES;
+      "config_while_running":     return TEST_CONFIG_WHILE_RUNNING;
+      "channel_select":           return TEST_CHANNEL_SELECT;
+      "ring_full":                return TEST_RING_FULL;
+      "ring_error":               return TEST_RING_ERROR;
+      "reset_under_traffic":      return TEST_RESET_UNDER_TRAFFIC;
+      "watermark":                return TEST_WATERMARK;
+      "sustained_rate":           return TEST_SUSTAINED_RATE;
+      "histogram":                return TEST_HISTOGRAM;
+      "baseline_step":            return TEST_BASELINE_STEP;
+      "baseline_step_no_timeout": return TEST_BASELINE_STEP_NO_TIMEOUT;
+      "tail_losses":              return TEST_TAIL_LOSSES;
+      "loss_accounting":          return TEST_LOSS_ACCOUNTING;
+      "hist_clear_race":          return TEST_HIST_CLEAR_RACE;
+      "register_access":          return TEST_REGISTER_ACCESS;
+      "histogram_edges":          return TEST_HISTOGRAM_EDGES;
+      "classification":           return TEST_CLASSIFICATION;
+      "training_capture":         return TEST_TRAINING_CAPTURE;
+      "capture_windows":          return TEST_CAPTURE_WINDOWS;
+      "capture_overwrite":        return TEST_CAPTURE_OVERWRITE;
+      "capture_wait":             return TEST_CAPTURE_WAIT;
+      "wave_ring_full":           return TEST_WAVE_RING_FULL;
+      "wave_ring_error":          return TEST_WAVE_RING_ERROR;
+      "wave_ring_disable":        return TEST_WAVE_RING_DISABLE;
+      "capture_reset":            return TEST_CAPTURE_RESET;
+      "idle_aw_pending":          return TEST_IDLE_AW_PENDING;
+      "restart_old_b":            return TEST_RESTART_OLD_B;
+      "restart_mid_entry":        return TEST_RESTART_MID_ENTRY;
+      "capture_drain_budget":     return TEST_CAPTURE_DRAIN_BUDGET;
+      "capture_capacity":         return TEST_CAPTURE_CAPACITY;
+      "bank_swap_sustained":      return TEST_BANK_SWAP_SUSTAINED;
+      "bank_swap_boundary":       return TEST_BANK_SWAP_BOUNDARY;
+      "bank_swap_histogram":      return TEST_BANK_SWAP_HISTOGRAM;
+      "bank_access_rules":        return TEST_BANK_ACCESS_RULES;
+      default: return TEST_NONE;
     endcase
   endfunction
 
@@ -1362,113 +1426,271 @@ module cm_tb_test
     if (cm_tb.cycle_budget == 0) cm_tb.cycle_budget = 600000;
     cm_tb.u_ring.records_log = 0;
 
-    if (group_of(name) == GROUP_NONE) begin
+    if (test_of(name) == TEST_NONE) begin
       tb_error($sformatf("unknown test %s", name));
       return;
     end
-    run_name  = name;
-    run_done  = 1'b0;
-    run_group = group_of(name);
+    run_name = name;
+    run_done = 1'b0;
+    run_test = test_of(name);
     wait (run_done);
   endtask
 
-  initial begin : p_engine
-    wait (run_group == GROUP_ENGINE);
-    case (run_name)
-      "one_pair_one_tree", "random_start": one_pair(run_name, "model_one_tree.apb", 1, 1'b0);
-      "one_pair_trained": one_pair(run_name, "model_trained.apb", 0, 1'b1);
-      "one_pair_random": one_pair(run_name, "", run_trees == 0 ? 16 : run_trees, 1'b1);
-      "back_to_back": back_to_back(run_trees == 0 ? 32 : run_trees);
-      "all_channels_lmin": all_channels_lmin(run_trees == 0 ? 32 : run_trees);
-      "sync_in_flight": sync_in_flight();
-      "same_cycle_release": same_cycle_release();
-      "corner_pulses": corner_pulses();
-      "gate_edges": gate_edges();
-      "config_while_running": config_while_running();
-      "channel_select": channel_select();
-      default: ;
-    endcase
+  initial begin : p_one_pair_one_tree
+    wait (run_test == TEST_ONE_PAIR_ONE_TREE || run_test == TEST_RANDOM_START);
+    one_pair(run_name, "model_one_tree.apb", 1, 1'b0);
     run_done = 1'b1;
   end
 
-  initial begin : p_ring
-    wait (run_group == GROUP_RING);
-    case (run_name)
-      "ring_full": ring_full();
-      "ring_error": ring_error();
-      "reset_under_traffic": reset_under_traffic();
-      "watermark": watermark();
-      "sustained_rate": begin
-        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
-        sustained_rate(run_microseconds);
-      end
-      "histogram": histogram();
-      "baseline_step": baseline_step(200);
-      "baseline_step_no_timeout": baseline_step(0);
-      "tail_losses": tail_losses();
-      "loss_accounting": begin
-        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
-        loss_accounting(run_microseconds);
-      end
-      "hist_clear_race": hist_clear_race();
-      "register_access": register_access();
-      "histogram_edges": histogram_edges();
-      "classification": begin
-        cm_tb.cycle_budget = 400000 + longint'(run_record_target) * 120;
-        classification(run_record_target);
-      end
-      default: ;
-    endcase
+  initial begin : p_one_pair_trained
+    wait (run_test == TEST_ONE_PAIR_TRAINED);
+    one_pair(run_name, "model_trained.apb", 0, 1'b1);
     run_done = 1'b1;
   end
 
-  initial begin : p_capture
-    wait (run_group == GROUP_CAPTURE);
-    case (run_name)
-      "training_capture": begin
-        cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
-        training_capture(run_microseconds);
-      end
-      "capture_windows": capture_windows();
-      "capture_overwrite": capture_overwrite();
-      "capture_wait": capture_wait();
-      "wave_ring_full": wave_ring_full();
-      "wave_ring_error": wave_ring_error();
-      "wave_ring_disable": wave_ring_disable();
-      "capture_reset": capture_reset();
-      "idle_aw_pending": idle_aw_pending();
-      "restart_old_b": restart_old_b();
-      "restart_mid_entry": restart_mid_entry();
-      "capture_drain_budget": capture_drain_budget();
-      "capture_capacity": capture_capacity();
-      default: ;
-    endcase
+  initial begin : p_one_pair_random
+    wait (run_test == TEST_ONE_PAIR_RANDOM);
+    one_pair(run_name, "", run_trees == 0 ? 16 : run_trees, 1'b1);
     run_done = 1'b1;
   end
 
-  initial begin : p_swap
-    wait (run_group == GROUP_SWAP);
-    case (run_name)
-      "bank_swap_sustained": begin
-        cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 1500;
-        bank_swap_sustained(run_microseconds);
-      end
-      "bank_swap_boundary": begin
-        cm_tb.cycle_budget = 400000;
-        bank_swap_boundary();
-      end
-      "bank_swap_histogram": bank_swap_histogram();
-      default: ;
-    endcase
+  initial begin : p_back_to_back
+    wait (run_test == TEST_BACK_TO_BACK);
+    back_to_back(run_trees == 0 ? 32 : run_trees);
     run_done = 1'b1;
   end
 
-  initial begin : p_bank
-    wait (run_group == GROUP_BANK);
-    case (run_name)
-      "bank_access_rules": bank_access_rules();
-      default: ;
-    endcase
+  initial begin : p_all_channels_lmin
+    wait (run_test == TEST_ALL_CHANNELS_LMIN);
+    all_channels_lmin(run_trees == 0 ? 32 : run_trees);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_sync_in_flight
+    wait (run_test == TEST_SYNC_IN_FLIGHT);
+    sync_in_flight();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_same_cycle_release
+    wait (run_test == TEST_SAME_CYCLE_RELEASE);
+    same_cycle_release();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_corner_pulses
+    wait (run_test == TEST_CORNER_PULSES);
+    corner_pulses();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gate_edges
+    wait (run_test == TEST_GATE_EDGES);
+    gate_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_config_while_running
+    wait (run_test == TEST_CONFIG_WHILE_RUNNING);
+    config_while_running();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_channel_select
+    wait (run_test == TEST_CHANNEL_SELECT);
+    channel_select();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_ring_full
+    wait (run_test == TEST_RING_FULL);
+    ring_full();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_ring_error
+    wait (run_test == TEST_RING_ERROR);
+    ring_error();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_reset_under_traffic
+    wait (run_test == TEST_RESET_UNDER_TRAFFIC);
+    reset_under_traffic();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_watermark
+    wait (run_test == TEST_WATERMARK);
+    watermark();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_sustained_rate
+    wait (run_test == TEST_SUSTAINED_RATE);
+    cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+    sustained_rate(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_histogram
+    wait (run_test == TEST_HISTOGRAM);
+    histogram();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_baseline_step
+    wait (run_test == TEST_BASELINE_STEP);
+    baseline_step(200);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_baseline_step_no_timeout
+    wait (run_test == TEST_BASELINE_STEP_NO_TIMEOUT);
+    baseline_step(0);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tail_losses
+    wait (run_test == TEST_TAIL_LOSSES);
+    tail_losses();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_loss_accounting
+    wait (run_test == TEST_LOSS_ACCOUNTING);
+    cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+    loss_accounting(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_hist_clear_race
+    wait (run_test == TEST_HIST_CLEAR_RACE);
+    hist_clear_race();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_register_access
+    wait (run_test == TEST_REGISTER_ACCESS);
+    register_access();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_histogram_edges
+    wait (run_test == TEST_HISTOGRAM_EDGES);
+    histogram_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_classification
+    wait (run_test == TEST_CLASSIFICATION);
+    cm_tb.cycle_budget = 400000 + longint'(run_record_target) * 120;
+    classification(run_record_target);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_training_capture
+    wait (run_test == TEST_TRAINING_CAPTURE);
+    cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
+    training_capture(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture_windows
+    wait (run_test == TEST_CAPTURE_WINDOWS);
+    capture_windows();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture_overwrite
+    wait (run_test == TEST_CAPTURE_OVERWRITE);
+    capture_overwrite();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture_wait
+    wait (run_test == TEST_CAPTURE_WAIT);
+    capture_wait();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_wave_ring_full
+    wait (run_test == TEST_WAVE_RING_FULL);
+    wave_ring_full();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_wave_ring_error
+    wait (run_test == TEST_WAVE_RING_ERROR);
+    wave_ring_error();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_wave_ring_disable
+    wait (run_test == TEST_WAVE_RING_DISABLE);
+    wave_ring_disable();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture_reset
+    wait (run_test == TEST_CAPTURE_RESET);
+    capture_reset();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_idle_aw_pending
+    wait (run_test == TEST_IDLE_AW_PENDING);
+    idle_aw_pending();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_restart_old_b
+    wait (run_test == TEST_RESTART_OLD_B);
+    restart_old_b();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_restart_mid_entry
+    wait (run_test == TEST_RESTART_MID_ENTRY);
+    restart_mid_entry();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture_drain_budget
+    wait (run_test == TEST_CAPTURE_DRAIN_BUDGET);
+    capture_drain_budget();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_capture_capacity
+    wait (run_test == TEST_CAPTURE_CAPACITY);
+    capture_capacity();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank_swap_sustained
+    wait (run_test == TEST_BANK_SWAP_SUSTAINED);
+    cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 1500;
+    bank_swap_sustained(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank_swap_boundary
+    wait (run_test == TEST_BANK_SWAP_BOUNDARY);
+    cm_tb.cycle_budget = 400000;
+    bank_swap_boundary();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank_swap_histogram
+    wait (run_test == TEST_BANK_SWAP_HISTOGRAM);
+    bank_swap_histogram();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank_access_rules
+    wait (run_test == TEST_BANK_ACCESS_RULES);
+    bank_access_rules();
     run_done = 1'b1;
   end
 
