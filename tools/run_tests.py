@@ -10,14 +10,15 @@ relative to the repository root, which is the working folder of every step.
 
 import argparse
 import os
+import queue
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 SIMULATORS = ("verilator", "sim2", "script")
@@ -216,6 +217,61 @@ def build_model(test, options):
     return str(folder), reason
 
 
+# ============================================================================
+# Scheduling
+# ============================================================================
+PRIORITY_BUILD = 0
+PRIORITY_LONG = 1
+PRIORITY_VERILATOR = 2
+PRIORITY_SIM2 = 3
+PRIORITY_SCRIPT = 4
+
+
+def is_long(test):
+    """A run given a length in microseconds or records is one of the long runs."""
+    return any(word.startswith(("+us=", "+records=")) for word in test["plusargs"])
+
+
+class Scheduler:
+    """Worker threads that take jobs lowest priority first, in submission order."""
+
+    def __init__(self, workers):
+        self.jobs = queue.PriorityQueue()
+        self.done = queue.Queue()
+        self.pending = 0
+        self.order = 0
+        self.lock = threading.Lock()
+        for _ in range(workers):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, priority, key, function):
+        with self.lock:
+            self.pending += 1
+            self.order += 1
+            self.jobs.put((priority, self.order, key, function))
+
+    def work(self):
+        while True:
+            _, _, key, function = self.jobs.get()
+            try:
+                result = function()
+            except Exception as error:  # reported as the job's failure
+                result = error
+            self.done.put((key, result))
+
+    def results(self):
+        while True:
+            with self.lock:
+                if self.pending == 0:
+                    return
+            key, result = self.done.get()
+            with self.lock:
+                self.pending -= 1
+            if isinstance(result, Exception):
+                raise result
+            yield key, result
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--list", required=True)
@@ -244,29 +300,46 @@ def main():
     counts = dict(passed=0, failed=len(errors), known=0, known_passing=0)
     options.built, options.results = {}, {}
 
-    # One Verilator model per top and file list, built before the runs
+    # One Verilator model per top and file list. Builds start first, the
+    # second simulator's tests fill the other workers meanwhile, and each
+    # model's tests start once it is built, the long runs among them first.
     models = {}
     for test in tests:
         if test["simulator"] == "verilator":
-            models.setdefault(str(verilator_build_folder(test, options)), test)
-    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        for folder, reason in pool.map(lambda test: build_model(test, options), models.values()):
+            models.setdefault(str(verilator_build_folder(test, options)), []).append(test)
+    waiting = {}
+    for test in tests:
+        if test["simulator"] == "script" and test["top"] != "-":
+            waiting.setdefault(test["top"], []).append(test)
+
+    scheduler = Scheduler(max(1, options.jobs))
+    for folder, model_tests in models.items():
+        scheduler.submit(PRIORITY_BUILD, ("build", folder),
+                         lambda first=model_tests[0]: build_model(first, options))
+    for test in tests:
+        if test["simulator"] == "sim2":
+            scheduler.submit(PRIORITY_SIM2, ("test", test), lambda t=test: run_test(t, options))
+        elif test["simulator"] == "script" and test["top"] == "-":
+            scheduler.submit(PRIORITY_SCRIPT, ("test", test), lambda t=test: run_test(t, options))
+
+    for (kind, item), result in scheduler.results():
+        if kind == "build":
+            folder, reason = result
             options.built[folder] = reason
             status = "built" if reason is None else f"BUILD FAILED: {reason}"
             print(f"{'MODEL':<11} {Path(folder).name}: {status}", flush=True)
-
-    # Simulations, then the scripts that read their files
-    simulations = [test for test in tests if test["simulator"] != "script"]
-    scripts = [test for test in tests if test["simulator"] == "script"]
-    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_test, test, options) for test in simulations]
-        for future in as_completed(futures):
-            outcome = future.result()
-            options.results[outcome[0]["name"]] = outcome[1]
-            report(outcome, counts)
-        futures = [pool.submit(run_test, test, options) for test in scripts]
-        for future in as_completed(futures):
-            report(future.result(), counts)
+            for test in models[folder]:
+                priority = PRIORITY_LONG if is_long(test) else PRIORITY_VERILATOR
+                scheduler.submit(priority, ("test", test), lambda t=test: run_test(t, options))
+            continue
+        options.results[item["name"]] = result[1]
+        report(result, counts)
+        for script in waiting.pop(item["name"], []):
+            scheduler.submit(PRIORITY_SCRIPT, ("test", script),
+                             lambda t=script: run_test(t, options))
+    for scripts in waiting.values():
+        for script in scripts:
+            report(run_test(script, options), counts)
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     print(f"{counts['known']} known issues ({counts['known_passing']} of them passing)")
     return 1 if counts["failed"] else 0
