@@ -76,7 +76,13 @@ include tools/tools.mk
 # ============================================================================
 .PHONY: ci lint lint-sim lint-syn test elab synth formal mutants coverage pnr pnr-report equiv gate clean
 
-ci: lint test elab coverage formal mutants
+# make ci runs every line of the test list once, inside coverage: the
+# Verilator models are built with coverage, and the second simulator's tests
+# and the scripts run beside them
+ci: lint elab
+	$(MAKE) --no-print-directory coverage COVER_RUN=all
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory mutants
 
 lint: lint-sim lint-syn
 
@@ -108,30 +114,29 @@ synth: check-units
 	$(call synth_report_command,$(BUILD)/synth,$(addprefix --macro ,$(basename $(notdir $(MACRO_LIBS)))) \
 	  $(addprefix --group ,$(AREA_GROUPS)))
 
-# Four-channel proofs of the engine path, three tasks at a time, longest first
+# Four-channel proofs of the engine path, one task a job, longest first
 SBY          ?= sby
 FORMAL_TASKS ?= release_t3 arb cover_release release_t2 cover_queue swap cover_arb release_t1
-FORMAL_JOBS  ?= 3
+FORMAL_JOBS  ?= $(TEST_JOBS)
 
 formal:
 	mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
 	  $(FORMAL_TASKS)
 
-# Planted faults, each on a copy of the tree, against the tests of their table.
-# Their models are compiled with less optimization, which shortens the builds.
-MUTANT_JOBS          ?= 4
-MUTANT_VERILATOR     ?= $(VERILATOR) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+# Planted faults, each on a copy of the tree, against the tests of their table
+MUTANT_JOBS ?= $(TEST_JOBS)
 
 mutants:
 	mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  --verilator="$(MUTANT_VERILATOR)"
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
-# Line, branch and cover point coverage of every Verilator test of the list
+# Line, branch and cover point coverage of every Verilator test of the list.
+# COVER_RUN=all runs the whole list in the same pass.
 VERILATOR_COVERAGE  ?= verilator_coverage
 COVER_BUILD         ?= $(BUILD)/coverage
 COVER_TESTS         ?= $(shell awk '$$2 == "verilator" {print $$1}' $(TEST_LIST))
+COVER_RUN           ?= verilator
 COVER_TARGET        ?= 90
 COVER_CFLAGS        ?= -O2
 COVER_BUILD_TIMEOUT ?= 1800
@@ -139,7 +144,8 @@ COVER_BUILD_TIMEOUT ?= 1800
 coverage:
 	mkdir -p $(COVER_BUILD)
 	status=0; \
-	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" \
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COVER_BUILD) \
+	  TESTS="$(if $(filter all,$(COVER_RUN)),,$(COVER_TESTS))" \
 	  DPI_CFLAGS="$(COVER_CFLAGS)" BUILD_TIMEOUT=$(COVER_BUILD_TIMEOUT) || status=1; \
 	files=""; for test in $(COVER_TESTS); do \
 	  file=$(COVER_BUILD)/test/$$test/coverage.dat; \
