@@ -11,6 +11,7 @@ relative to the repository root, which is the working folder of every step.
 import argparse
 import os
 import queue
+import re
 import shlex
 import shutil
 import signal
@@ -24,6 +25,7 @@ from pathlib import Path
 SIMULATORS = ("verilator", "sim2", "script")
 EXPECTS = ("pass", "known")
 C_SUFFIXES = (".c",)
+COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error: ")
 
 
 def parse_list(path):
@@ -183,9 +185,16 @@ def run_test(test, options):
     text = (folder / "test.log").read_text(errors="replace")
     lines = text.splitlines()
     patterns = [pattern for pattern in options.fail_patterns.split("|") if pattern]
+    failures = [line for line in lines if any(pattern in line for pattern in patterns)]
+    if reason is not None and " exited with " in reason:
+        # Poppy compiles and runs in one step, so its exit code alone does not
+        # tell a failed test from a source that did not compile
+        errors = [line for line in lines if COMPILE_ERROR.match(line)]
+        if failures:
+            reason = f"log: {failures[0].strip()[:100]}"
+        elif test["simulator"] == "sim2" and errors:
+            reason = f"build: {errors[0].strip()[:100]}"
     if reason is None:
-        failures = [line for line in lines
-                    if any(pattern in line for pattern in patterns)]
         if failures:
             reason = f"log: {failures[0].strip()[:100]}"
         elif test["simulator"] != "script" and \
