@@ -78,11 +78,23 @@ include tools/tools.mk
 
 # make ci runs every line of the test list once, inside coverage: the
 # Verilator models are built with coverage, and the second simulator's tests
-# and the scripts run beside them
+# and the scripts run beside them. The proofs and the planted faults run at
+# the same time at a lower priority, so they take the cores that the long
+# runs of coverage leave idle.
+CI_NICE ?= 10
+
 ci: lint elab
+	$(MAKE) --no-print-directory -j3 --output-sync=target ci-coverage ci-formal ci-mutants
+
+.PHONY: ci-coverage ci-formal ci-mutants
+ci-coverage:
 	$(MAKE) --no-print-directory coverage COVER_RUN=all
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
+
+ci-formal:
+	nice -n $(CI_NICE) $(MAKE) --no-print-directory formal
+
+ci-mutants:
+	nice -n $(CI_NICE) $(MAKE) --no-print-directory mutants
 
 lint: lint-sim lint-syn
 
@@ -140,13 +152,15 @@ COVER_RUN           ?= verilator
 COVER_TARGET        ?= 90
 COVER_CFLAGS        ?= -O2
 COVER_BUILD_TIMEOUT ?= 1800
+COVER_TEST_TIMEOUT  ?= 1800
 
 coverage:
 	mkdir -p $(COVER_BUILD)
 	status=0; \
 	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COVER_BUILD) \
 	  TESTS="$(if $(filter all,$(COVER_RUN)),,$(COVER_TESTS))" \
-	  DPI_CFLAGS="$(COVER_CFLAGS)" BUILD_TIMEOUT=$(COVER_BUILD_TIMEOUT) || status=1; \
+	  DPI_CFLAGS="$(COVER_CFLAGS)" BUILD_TIMEOUT=$(COVER_BUILD_TIMEOUT) \
+	  TEST_TIMEOUT=$(COVER_TEST_TIMEOUT) || status=1; \
 	files=""; for test in $(COVER_TESTS); do \
 	  file=$(COVER_BUILD)/test/$$test/coverage.dat; \
 	  if [ -s $$file ]; then files="$$files $$file"; else echo "coverage: no data from $$test"; status=1; fi; \
