@@ -29,6 +29,8 @@ package cm_tb_pkg;
   import "DPI-C" function int cm_model_eval(input int features[8], input int ch, output int score);
   import "DPI-C" function int cm_model_eval_bank(
     input int features[8], input int ch, input int bank, output int score);
+  import "DPI-C" function int cm_model_eval_multi(
+    input int features[8], input int ch, input int bank, output int margin, output int model_class);
   import "DPI-C" function int unsigned cm_model_engine_busy();
   import "DPI-C" function int cm_model_active_bank();
   import "DPI-C" function int cm_model_pulse_bank(input longint port_edge);
@@ -105,6 +107,10 @@ package cm_tb_pkg;
   localparam int REG_SWAP_LO        = 'h070;
   localparam int REG_SWAP_HI        = 'h074;
   localparam int REG_BANK_STATUS    = 'h078;
+  localparam int REG_CLASSES        = 'h07C;
+  localparam int REG_BASE_SCORE_1   = 'h080;
+  localparam int REG_BASE_SCORE_2   = 'h084;
+  localparam int REG_BASE_SCORE_3   = 'h088;
 
   localparam int RING_EVENT         = 'h100;
   localparam int RING_WAVE          = 'h140;
@@ -168,6 +174,13 @@ package cm_tb_pkg;
   localparam int RING_ST_DRAINING     = 2;
 
   localparam int CH_SINKS_RESET       = 'h003F0249;
+  localparam int CLASSES_RESET        = 'h00002101;
+  localparam int CLASSES_FIELDS       = 'h0000FF07;
+
+  // Events of the multi-class cover group
+  localparam int MULTICLASS_TIE          = 0;
+  localparam int MULTICLASS_AT_THRESHOLD = 1;
+  localparam int MULTICLASS_SWAP         = 2;
 
   function automatic int ch_reg(int ch, int offset);
     return CH_BASE + CH_STRIDE * ch + offset;

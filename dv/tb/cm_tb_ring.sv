@@ -47,6 +47,10 @@ module cm_tb_ring
     return int'(entry[0][23:8]);
   endfunction
 
+  function automatic int unsigned entry_model_class(entry_t entry);
+    return int'(entry[0][62:61]);
+  endfunction
+
   int          records_log;
   int unsigned flag_count[8];
   int unsigned times_before_wrap;
@@ -72,9 +76,9 @@ module cm_tb_ring
   endfunction
 
   function automatic string describe(entry_t entry);
-    return $sformatf("ch %0d class %0d seq %0d score %0d stamp %0d time 0x%012h.%0d",
-                     entry[0][3:0], entry[0][5:4], entry[0][23:8], $signed(entry[0][47:24]),
-                     entry[0][60:48], entry[1][51:4], entry[1][3:0]);
+    return $sformatf("ch %0d class %0d bank %0d model class %0d seq %0d score %0d stamp %0d time 0x%012h.%0d",
+                     entry[0][3:0], entry[0][5:4], entry[0][6], entry[0][62:61], entry[0][23:8],
+                     $signed(entry[0][47:24]), entry[0][60:48], entry[1][51:4], entry[1][3:0]);
   endfunction
 
   // ==========================================================================
@@ -185,9 +189,9 @@ module cm_tb_ring
         routed_by_table++;
       end
       if (records_log != 0) begin
-        $fdisplay(records_log, "%0d %0d %0d %s", entry_channel(record.entry),
+        $fdisplay(records_log, "%0d %0d %0d %s %0d", entry_channel(record.entry),
                   entry_class(record.entry), $signed(record.entry[0][47:24]),
-                  features_text(record.entry));
+                  features_text(record.entry), entry_model_class(record.entry));
       end
     end
     while (cm_model_next_event(words) != 0) begin

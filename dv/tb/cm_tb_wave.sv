@@ -77,8 +77,9 @@ module cm_tb_wave
   endfunction
 
   function automatic string describe(entry_t entry);
-    return $sformatf("ch %0d class %0d seq %0d score %0d N %0d time 0x%012h.%0d flags 0x%03h",
-                     entry.word[0][3:0], entry.word[0][5:4], entry.word[0][23:8],
+    return $sformatf("ch %0d class %0d bank %0d model class %0d seq %0d score %0d N %0d time 0x%012h.%0d flags 0x%03h",
+                     entry.word[0][3:0], entry.word[0][5:4], entry.word[0][6], entry.word[0][62:61],
+                     entry.word[0][23:8],
                      $signed(entry.word[0][47:24]), entry.word[0][56:48], entry.word[1][51:4],
                      entry.word[1][3:0], entry.word[1][60:52]);
   endfunction
