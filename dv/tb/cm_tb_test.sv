@@ -1305,6 +1305,7 @@ module cm_tb_test
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
   `include "cm_tb_test_bank.svh"
+  `include "cm_tb_test_multiclass.svh"
 
   // ==========================================================================
   // Selection
@@ -1318,6 +1319,7 @@ module cm_tb_test
     GROUP_CAPTURE,
     GROUP_SWAP,
     GROUP_BANK,
+    GROUP_MULTICLASS,
     GROUP_NONE
   } group_e;
 
@@ -1348,6 +1350,9 @@ module cm_tb_test
       return GROUP_SWAP;
       "bank_access_rules":
       return GROUP_BANK;
+      "multiclass_sustained", "multiclass_registers", "multiclass_decisions",
+      "multiclass_disarm_race":
+      return GROUP_MULTICLASS;
       default: return GROUP_NONE;
     endcase
   endfunction
@@ -1467,6 +1472,21 @@ module cm_tb_test
     wait (run_group == GROUP_BANK);
     case (run_name)
       "bank_access_rules": bank_access_rules();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_multiclass
+    wait (run_group == GROUP_MULTICLASS);
+    case (run_name)
+      "multiclass_sustained": begin
+        cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 1500;
+        multiclass_sustained(run_microseconds);
+      end
+      "multiclass_registers": multiclass_registers();
+      "multiclass_decisions": multiclass_decisions();
+      "multiclass_disarm_race": multiclass_disarm_race();
       default: ;
     endcase
     run_done = 1'b1;

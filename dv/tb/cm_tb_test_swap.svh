@@ -21,7 +21,8 @@
       return (addr - MODEL_WINDOW) % MODEL_TREE_STRIDE < MODEL_LEAF_OFFSET ? 'h01FF_FFFF : '1;
     end
     if (addr == REG_MODEL) return 'h7F;
-    if (addr == REG_BASE_SCORE) return 'hFFFF;
+    if (addr == REG_CLASSES) return CLASSES_FIELDS;
+    if (addr == REG_BASE_SCORE || (addr >= REG_BASE_SCORE_1 && addr <= REG_BASE_SCORE_3)) return 'hFFFF;
     return 'h00FF_FFFF;
   endfunction
 
@@ -302,7 +303,10 @@
   // ==========================================================================
   // Sustained rate across two swaps
   // ==========================================================================
-  task automatic bank_swap_sustained(input int microseconds);
+  // Bank 1 is loaded under traffic and swapped in, then bank 0, reloaded
+  // first unless reload_model is empty, is swapped back
+  task automatic swap_sustained(input string label, input int microseconds, input string first_model,
+                                input string second_model, input string reload_model);
     int          counts[2];
     int unsigned drops;
     int unsigned hist_drops;
@@ -323,7 +327,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) cm_tb.u_apb.write(ch_reg(ch, CH_SINKS), SINKS_EVENT_HIST);
     cm_tb.u_apb.write(REG_HIST_SCORE, (14 << 24) | 'hF8_0000);
     cm_tb.u_apb.write(REG_HIST_ENERGY, 10 << 24);
-    load_model("model_trained.apb");
+    load_model(first_model);
     bank_trees[0] = tree_count;
     first_trees   = tree_count;
     safe_latency();
@@ -337,39 +341,39 @@
     cycles(phase_cycles);
 
     // Bank 1 loaded and read back under traffic
-    load_bank(1, "model_random_T24.apb", 1'b1);
+    load_bank(1, second_model, 1'b1);
     cycles(phase_cycles / 4);
 
     // Filter on bank 1 with a clear in one write, then the swap
     cm_tb.u_apb.write(REG_HIST_CTRL, (1 << HIST_CTRL_BANK) | 1);
     clear_edge = tb_edge;
-    wait_hist_sweep("bank_swap_sustained first sweep");
+    wait_hist_sweep({label, " first sweep"});
     arm_swap(tb_edge + SWAP_MARGIN);
-    wait_swap("bank_swap_sustained first swap");
-    wait_drained("bank_swap_sustained first drain");
+    wait_swap({label, " first swap"});
+    wait_drained({label, " first drain"});
     cycles(phase_cycles);
 
     // No bank-0 record is left, so a filter on bank 0 freezes the bins
     cm_tb.u_apb.write(REG_HIST_CTRL, 0);
     cycles(100);
-    check_histogram("bank_swap_sustained bank 1", hits);
+    check_histogram({label, " bank 1"}, hits);
 
     // Bank 0 reloaded with a third model, and the swap back to it
-    load_bank(0, "model_random_T12.apb", 1'b1);
+    if (reload_model != "") load_bank(0, reload_model, 1'b1);
     cm_tb.u_apb.write(REG_HIST_CTRL, 1);
-    wait_hist_sweep("bank_swap_sustained second sweep");
+    wait_hist_sweep({label, " second sweep"});
     arm_swap(tb_edge + SWAP_MARGIN);
-    wait_swap("bank_swap_sustained second swap");
-    wait_drained("bank_swap_sustained second drain");
+    wait_swap({label, " second swap"});
+    wait_drained({label, " second drain"});
     cycles(phase_cycles);
 
     pg_set(-1, "rate_cps", 0.0);
     samples(400);
     host_stop();
-    stop_run("bank_swap_sustained", 1'b0);
-    check_record_banks("bank_swap_sustained", counts);
-    if (counts[0] == 0 || counts[1] == 0) tb_error("bank_swap_sustained: records of one bank only");
-    check_histogram("bank_swap_sustained bank 0 after the swap back", hits);
+    stop_run(label, 1'b0);
+    check_record_banks(label, counts);
+    if (counts[0] == 0 || counts[1] == 0) tb_error({label, ": records of one bank only"});
+    check_histogram({label, " bank 0 after the swap back"}, hits);
     returned = 0;
     foreach (cm_tb.u_ring.records[index]) begin
       if (cm_tb.u_ring.records[index].entry[0][6] == 1'b0
@@ -379,7 +383,7 @@
       end
     end
     if (hits == 0 || hits != longint'(returned)) begin
-      tb_error($sformatf("bank_swap_sustained: %0d hits for %0d records after the swap back", hits,
+      tb_error($sformatf("%s: %0d hits for %0d records after the swap back", label, hits,
                          returned));
     end
 
@@ -395,10 +399,15 @@
         racing++;
       end
     end
-    tb_note($sformatf("bank_swap_sustained: FAB_DROP_HIST %0d, HIST_DROPS %0d (at most %0d racing the first sweep)",
+    tb_note($sformatf({label, ": FAB_DROP_HIST %0d, HIST_DROPS %0d (at most %0d racing the first sweep)"},
                       drops, hist_drops, racing));
-    if (drops != 0) tb_error($sformatf("bank_swap_sustained: FAB_DROP_HIST %0d", drops));
-    if (hist_drops > racing) tb_error($sformatf("bank_swap_sustained: HIST_DROPS %0d", hist_drops));
+    if (drops != 0) tb_error($sformatf("%s: FAB_DROP_HIST %0d", label, drops));
+    if (hist_drops > racing) tb_error($sformatf("%s: HIST_DROPS %0d", label, hist_drops));
+  endtask
+
+  task automatic bank_swap_sustained(input int microseconds);
+    swap_sustained("bank_swap_sustained", microseconds, "model_trained.apb", "model_random_T24.apb",
+                   "model_random_T12.apb");
   endtask
 
   // ==========================================================================
