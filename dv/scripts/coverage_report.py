@@ -33,7 +33,7 @@ from pathlib import Path
 BRANCH_MARKS = {"if", "elsif", "else", "case"}
 COVER_FILE = "dv/tb/cm_tb_cover.sv"
 COVER_GROUPS = ("cg_class", "cg_release", "cg_node", "cg_ratio", "cg_trees", "cg_ring_wrap",
-                "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm")
+                "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm", "cg_multiclass")
 
 
 # ============================================================================

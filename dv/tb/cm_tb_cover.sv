@@ -138,6 +138,30 @@ module cm_tb_cover
     }
   endgroup
 
+  // Multi-class models: the winning model class at each class count n_b
+  // (code 4 (n_b - 1) + class), and the events of MULTICLASS_TIE,
+  // MULTICLASS_AT_THRESHOLD and MULTICLASS_SWAP; -1 samples neither
+  covergroup cg_multiclass with function sample (int winner, int kind);
+    cp_winner: coverpoint winner {
+      bins n1_class0 = {0};
+      bins n1_class1 = {1};
+      bins n2_class0 = {4};
+      bins n2_class1 = {5};
+      bins n3_class0 = {8};
+      bins n3_class1 = {9};
+      bins n3_class2 = {10};
+      bins n4_class0 = {12};
+      bins n4_class1 = {13};
+      bins n4_class2 = {14};
+      bins n4_class3 = {15};
+    }
+    cp_kind: coverpoint kind {
+      bins tie_best_other      = {MULTICLASS_TIE};
+      bins margin_at_threshold = {MULTICLASS_AT_THRESHOLD};
+      bins swap_counts_differ  = {MULTICLASS_SWAP};
+    }
+  endgroup
+
   cg_class     u_class = new;
   cg_release   u_release = new;
   cg_node      u_node = new;
@@ -149,6 +173,7 @@ module cm_tb_cover
   cg_timestamp u_timestamp = new;
   cg_swap      u_swap = new;
   cg_disarm    u_disarm = new;
+  cg_multiclass u_multiclass = new;
 
   // ==========================================================================
   // Decision strobes
@@ -202,6 +227,7 @@ module cm_tb_cover
       if (data[24]) u_ratio.sample(int'(data[17:14]), int'(data[13:2]));
     end
     if (addr == REG_MODEL) trees = int'(data[6:0]);
+    sample_class_write(addr, data);
     if (addr == REG_CTRL && data[0]) u_trees.sample(trees);
     for (int ring = 0; ring < RING_COUNT; ring++) begin
       int unsigned offset;
@@ -220,6 +246,10 @@ module cm_tb_cover
         if (data[cause]) u_irq.sample(cause);
       end
       if (data[IRQ_BANK_DRAINED]) sample_drain();
+    end
+    if (addr == REG_BANK_STATUS && int'(data[0]) != active_seen) begin
+      active_seen = int'(data[0]);
+      if (class_count[0] != class_count[1]) u_multiclass.sample(-1, MULTICLASS_SWAP);
     end
   endfunction
 
@@ -246,11 +276,62 @@ module cm_tb_cover
     if (cm_tb.rst_n !== 1'b1) begin
       drains_seen = 0;
       trees     = 1;
+      bank_sel    = 0;
+      active_seen = 0;
+      class_count = '{1, 1};
+      threshold   = '{default: 0};
       ring_base = '{default: 0};
       ring_size = '{default: 0};
     end else if (cm_tb.psel && cm_tb.penable && cm_tb.pready && cm_tb.pslverr === 1'b0) begin
       if (cm_tb.pwrite) sample_write(int'(cm_tb.paddr), cm_tb.pwdata);
       else sample_read(int'(cm_tb.paddr), cm_tb.prdata);
+    end
+  end
+
+  // ==========================================================================
+  // Model classes
+  // ==========================================================================
+  // Class counts and thresholds of each bank as accepted over APB. A bank's
+  // records are judged with its settings when the host reads them, which
+  // holds because no test rewrites a bank before its records are read.
+  int          bank_sel;
+  int          active_seen;
+  int          class_count[NUM_BANKS];
+  logic [23:0] threshold[NUM_BANKS][NUM_CHANNELS];
+
+  function automatic void sample_class_write(int unsigned addr, logic [APB_DATA_W-1:0] data);
+    logic [31:0] merged;
+    int          ch;
+    if (addr == REG_BANK_SEL && cm_tb.pstrb[0]) bank_sel = int'(data[0]);
+    if (addr == REG_CLASSES && cm_tb.pstrb[0]) class_count[bank_sel] = int'(data[2:0]);
+    if (addr >= CH_BASE && addr < CH_BASE + NUM_CHANNELS * CH_STRIDE
+        && (addr - CH_BASE) % CH_STRIDE == CH_SCORE_THRESHOLD) begin
+      ch = int'((addr - CH_BASE) / CH_STRIDE);
+      merged = 32'(threshold[bank_sel][ch]);
+      for (int lane = 0; lane < 3; lane++) begin
+        if (cm_tb.pstrb[lane]) merged[8*lane+:8] = data[8*lane+:8];
+      end
+      threshold[bank_sel][ch] = merged[23:0];
+    end
+  endfunction
+
+  // Winner and margin of every event record the host has read
+  int unsigned class_entries_seen;
+
+  always @(posedge cm_tb.clk) begin
+    if (cm_tb.u_ring.entries.size() < class_entries_seen) class_entries_seen = 0;
+    while (class_entries_seen < cm_tb.u_ring.entries.size()) begin
+      logic [63:0] word;
+      int          bank;
+      int          winner;
+      word   = cm_tb.u_ring.entries[class_entries_seen][0];
+      bank   = int'(word[6]);
+      winner = int'(word[62:61]);
+      u_multiclass.sample(4 * (class_count[bank] - 1) + winner, -1);
+      if (winner == 0 && word[47:24] == threshold[bank][word[3:0]]) begin
+        u_multiclass.sample(-1, MULTICLASS_AT_THRESHOLD);
+      end
+      class_entries_seen++;
     end
   end
 
