@@ -244,6 +244,8 @@ module cm_arb
     regs_arb_global_i.run,
     regs_arb_global_i.tree_max,
     regs_arb_global_i.base_score,
+    regs_arb_global_i.class_last,
+    regs_arb_global_i.class_map,
     regs_arb_global_i.latency,
     regs_arb_global_i.sync_value
   };

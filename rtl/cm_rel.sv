@@ -130,6 +130,7 @@ module cm_rel
   // ==========================================================================
   logic unused_inputs;
   assign unused_inputs = ^{
+    tree_rel_decision_i.model_class,
     tree_rel_decision_i.bank,
     tree_rel_decision_i.score,
     tree_rel_decision_i.pulse.features,
@@ -140,6 +141,8 @@ module cm_rel
     regs_rel_global_i.tree_max,
     regs_rel_global_i.tree_count,
     regs_rel_global_i.base_score,
+    regs_rel_global_i.class_last,
+    regs_rel_global_i.class_map,
     regs_rel_global_i.sync_value,
     queue_ready
   };

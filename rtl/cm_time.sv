@@ -150,6 +150,8 @@ module cm_time
     regs_time_global_i.tree_max,
     regs_time_global_i.tree_count,
     regs_time_global_i.base_score,
+    regs_time_global_i.class_last,
+    regs_time_global_i.class_map,
     regs_time_global_i.latency
   };
 

@@ -104,6 +104,8 @@ module cm_formal_engine
           tree_max: tree_max,
           tree_count: tree_count,
           base_score: '0,
+          class_last: '0,
+          class_map: {NUM_BANKS{CLASS_MAP_RESET}},
           latency: latency,
           sync_value: '0
       };
