@@ -22,7 +22,8 @@ module cm_dma_format
   // Record words
   // ==========================================================================
   typedef struct packed {
-    logic [2:0]                spare;
+    logic                      spare;
+    logic [MODEL_CLASS_W-1:0]  model_class;
     logic [STAMP_W-1:0]        stamp;
     logic signed [SCORE_W-1:0] score;
     logic [SEQ_W-1:0]          seq;
@@ -62,6 +63,7 @@ module cm_dma_format
   assign pulse                      = fab_dma_event_i.pulse;
 
   assign header_word.spare          = '0;
+  assign header_word.model_class    = fab_dma_event_i.model_class;
   assign header_word.stamp          = pulse.stamp;
   assign header_word.score          = fab_dma_event_i.score;
   assign header_word.seq            = pulse.seq;

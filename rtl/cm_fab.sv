@@ -73,7 +73,7 @@ module cm_fab
   // ==========================================================================
   // Event queue
   // ==========================================================================
-  // Flops, because the formatter reads the 8 x 293-bit head directly
+  // Flops, because the formatter reads the 8 x 296-bit head directly
   // and a 1R1W macro would add a read stage
   logic                     event_in_ready;
   logic                     event_out_valid;

@@ -44,7 +44,9 @@ module cm_fab_stage
   } drain_state_e;
 
   typedef struct packed {
-    logic [6:0]                spare;
+    logic                      spare_high;
+    logic [MODEL_CLASS_W-1:0]  model_class;
+    logic [3:0]                spare_low;
     logic [8:0]                samples;
     logic signed [SCORE_W-1:0] score;
     logic [SEQ_W-1:0]          seq;
@@ -208,14 +210,16 @@ module cm_fab_stage
 
   assign issue_header     = header_q[issue_slot_q];
 
-  assign word0.spare      = '0;
-  assign word0.samples    = 9'(issue_header.capture_len) + 9'd1;
-  assign word0.score      = issue_header.score;
-  assign word0.seq        = issue_header.seq;
-  assign word0.reserved   = '0;
-  assign word0.bank       = issue_header.bank;
-  assign word0.class_id   = issue_header.class_id;
-  assign word0.channel    = issue_header.channel;
+  assign word0.spare_high  = '0;
+  assign word0.model_class = issue_header.model_class;
+  assign word0.spare_low   = '0;
+  assign word0.samples     = 9'(issue_header.capture_len) + 9'd1;
+  assign word0.score       = issue_header.score;
+  assign word0.seq         = issue_header.seq;
+  assign word0.reserved    = '0;
+  assign word0.bank        = issue_header.bank;
+  assign word0.class_id    = issue_header.class_id;
+  assign word0.channel     = issue_header.channel;
 
   assign word1.spare      = '0;
   assign word1.flags      = issue_header.flags;

@@ -88,6 +88,7 @@ module cm_fab_wave
 
   assign request_in.header.channel      = record_channel;
   assign request_in.header.class_id     = tree_fab_decision_i.class_id;
+  assign request_in.header.model_class  = tree_fab_decision_i.model_class;
   assign request_in.header.bank         = tree_fab_decision_i.bank;
   assign request_in.header.seq          = tree_fab_decision_i.pulse.seq;
   assign request_in.header.score        = tree_fab_decision_i.score;
