@@ -21,20 +21,21 @@ module cm_fab_wave_checker
     input channel_cfg_vec_t                 regs_fab_channel_i,
 
     // Request queue and head
-    input logic               record_bank,
-    input logic               route,
-    input logic               request_room,
-    input wave_header_t       request_header,
-    input logic [STAMP_W-1:0] request_stamp,
-    input logic               head_pop,
-    input wave_header_t       head_header,
-    input logic               serve,
-    input logic               drop_late,
-    input logic               read_busy_q,
-    input logic               stage_room,
-    input logic               complete_6_q,
-    input logic [        3:0] late_pending_q,
-    input logic               late_emit,
+    input logic                             record_bank,
+    input logic         [MODEL_CLASS_W-1:0] record_model_class,
+    input logic                             route,
+    input logic                             request_room,
+    input wave_header_t                     request_header,
+    input logic         [      STAMP_W-1:0] request_stamp,
+    input logic                             head_pop,
+    input wave_header_t                     head_header,
+    input logic                             serve,
+    input logic                             drop_late,
+    input logic                             read_busy_q,
+    input logic                             stage_room,
+    input logic                             complete_6_q,
+    input logic         [              3:0] late_pending_q,
+    input logic                             late_emit,
 
     // Pair buffer reads
     input wbuf_read_t [NUM_PAIRS-1:0] fab_wbuf_read_o,
@@ -69,6 +70,7 @@ module cm_fab_wave_checker
   typedef struct {
     int unsigned channel;
     logic        bank;
+    int unsigned model_class;
     int unsigned seq;
     int unsigned samples;
     longint      gate;
@@ -136,6 +138,7 @@ module cm_fab_wave_checker
   longint      drops_expected_q;
   longint      drops_seen_q;
   logic        record_bank_q;
+  logic        [MODEL_CLASS_W-1:0] record_model_class_q;
 
   function automatic longint gate_sample(wave_header_t header, logic [STAMP_W-1:0] stamp);
     automatic int unsigned ch = int'(header.channel);
@@ -215,8 +218,9 @@ module cm_fab_wave_checker
         int'(delivered[3:0]) == delivered_head.channel &&
         int'(delivered[23:8]) == delivered_head.seq &&
         int'(delivered[56:48]) == delivered_head.samples && delivered[6] == delivered_head.bank &&
-        delivered[7] == 1'b0 &&
-        delivered[63:57] == '0 && int'(fab_dma_wave_o.words) == entry_words;
+        int'(delivered[62:61]) == delivered_head.model_class && delivered[7] == 1'b0 &&
+        delivered[63] == 1'b0 && delivered[60:57] == '0 &&
+        int'(fab_dma_wave_o.words) == entry_words;
     sample_ok   = staged_q.size() != 0 && staged_q[0] == delivered;
     framing_ok  = fab_dma_wave_o.last == (delivered_q + 1 == entry_words) &&
         (fab_dma_wave_o.first == (delivered_q == 0)) &&
@@ -241,16 +245,18 @@ module cm_fab_wave_checker
       serve_cycle_q    <= 0;
       first_word_q     <= 0;
       current_q        <= '{default: 0};
-      record_bank_q    <= 1'b0;
+      record_bank_q        <= 1'b0;
+      record_model_class_q <= '0;
     end else begin
       if (route && request_room) begin
         automatic request_t request;
-        request.channel   = int'(request_header.channel);
-        request.bank      = record_bank_q;
-        request.seq       = int'(request_header.seq);
-        request.samples   = int'(request_header.capture_len) + 1;
-        request.gate      = gate_sample(request_header, request_stamp);
-        request.gate_slot = request.gate < 0 ? now : slot_of_q[request.channel][request.gate%HISTORY];
+        request.channel     = int'(request_header.channel);
+        request.bank        = record_bank_q;
+        request.model_class = int'(record_model_class_q);
+        request.seq         = int'(request_header.seq);
+        request.samples     = int'(request_header.capture_len) + 1;
+        request.gate        = gate_sample(request_header, request_stamp);
+        request.gate_slot   = request.gate < 0 ? now : slot_of_q[request.channel][request.gate%HISTORY];
         waiting_q.push_back(request);
       end
 
@@ -289,9 +295,11 @@ module cm_fab_wave_checker
         end
       end
 
-      record_bank_q    <= record_bank;
-      drops_expected_q <= drops_expected_q + longint'(route && !request_room) + longint'(drop_late);
-      drops_seen_q     <= drops_seen_q + longint'(fab_regs_drop_wave_o);
+      record_bank_q        <= record_bank;
+      record_model_class_q <= record_model_class;
+      drops_expected_q     <= drops_expected_q + longint'(route && !request_room) +
+          longint'(drop_late);
+      drops_seen_q         <= drops_seen_q + longint'(fab_regs_drop_wave_o);
     end
   end
 
@@ -413,6 +421,7 @@ bind cm_fab cm_fab_wave_checker u_cm_fab_wave_checker (
     .adc_fab_sample_i    (adc_fab_sample_i),
     .regs_fab_channel_i  (regs_fab_channel_i),
     .record_bank         (tree_fab_decision_i.bank),
+    .record_model_class  (tree_fab_decision_i.model_class),
     .route               (u_wave.arrival_valid_q),
     .request_room        (u_wave.request_room),
     .request_header      (u_wave.arrival_q.header),

@@ -24,24 +24,26 @@ module cm_regs_checker
     input logic                  irq_o,
 
     // Model banks
-    input logic                                      model_bank,
-    input logic                                      bank_select,
-    input logic [   NUM_BANKS-1:0][             1:0] bank_code,
-    input logic                                      active,
-    input logic                                      draining,
-    input logic [     STAMP_W-1:0]                   swap_stamp,
-    input logic                                      arm,
-    input logic                                      arm_read,
-    input logic                                      fire,
-    input logic                                      drained,
-    input logic                                      drained_cause,
-    input logic [        TS_W-1:0]                   swap_time,
-    input logic [        TS_W-1:0]                   ts,
-    input logic [     STAMP_W-1:0]                   cycle,
-    input logic [   LATENCY_W-1:0]                   latency,
-    input logic [TREE_COUNT_W-1:0]                   tree_max,
-    input logic [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count,
-    input logic [   NUM_BANKS-1:0][BASE_SCORE_W-1:0] base_score
+    input logic                                              model_bank,
+    input logic                                              bank_select,
+    input logic         [   NUM_BANKS-1:0][             1:0] bank_code,
+    input logic                                              active,
+    input logic                                              draining,
+    input logic         [     STAMP_W-1:0]                   swap_stamp,
+    input logic                                              arm,
+    input logic                                              arm_read,
+    input logic                                              fire,
+    input logic                                              drained,
+    input logic                                              drained_cause,
+    input logic         [        TS_W-1:0]                   swap_time,
+    input logic         [        TS_W-1:0]                   ts,
+    input logic         [     STAMP_W-1:0]                   cycle,
+    input logic         [   LATENCY_W-1:0]                   latency,
+    input logic         [TREE_COUNT_W-1:0]                   tree_max,
+    input logic         [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count,
+    input base_scores_t [   NUM_BANKS-1:0]                   base_score,
+    input logic         [   NUM_BANKS-1:0][ MODEL_CLASS_W:0] class_count,
+    input class_map_t   [   NUM_BANKS-1:0]                   class_map
 );
 
   localparam int unsigned TRANSFER_BOUND = 64;
@@ -49,6 +51,14 @@ module cm_regs_checker
   localparam logic [1:0] STANDBY = 2'd0;
   localparam logic [1:0] ACTIVE = 2'd1;
   localparam logic [1:0] DRAINING = 2'd2;
+  localparam int unsigned CLASS_COUNT_W = MODEL_CLASS_W + 1;
+
+  typedef struct packed {
+    logic [TREE_COUNT_W-1:0]  tree_count;
+    base_scores_t             base_score;
+    logic [CLASS_COUNT_W-1:0] class_count;
+    class_map_t               class_map;
+  } page_t;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -175,6 +185,24 @@ module cm_regs_checker
                    tree_count[0] != '0 && tree_count[0] <= tree_max &&
                    tree_count[1] != '0 && tree_count[1] <= tree_max);
 
+  // No class count outside 1 to 4 and no model class mapped to saturated
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_classes
+    logic map_saturated;
+
+    always_comb begin
+      map_saturated = 1'b0;
+      for (int k = 0; k < MODEL_CLASSES; k++) begin
+        map_saturated |= class_map[b][k] == CLASS_SATURATED;
+      end
+    end
+
+    assert_class_count_in_range :
+    assert property (class_count[b] != '0 && class_count[b] <= CLASS_COUNT_W'(MODEL_CLASSES));
+
+    assert_class_map_not_saturated :
+    assert property (!map_saturated);
+  end
+
   // ==========================================================================
   // Swap edge
   // ==========================================================================
@@ -271,7 +299,8 @@ module cm_regs_checker
   // A page register that changes while running belonged to a standby bank
   // with no swap armed at the writing edge
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_page
-    logic page_writable_q;
+    page_t page;
+    logic  page_writable_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -281,8 +310,10 @@ module cm_regs_checker
       end
     end
 
+    assign page = {tree_count[b], base_score[b], class_count[b], class_map[b]};
+
     assert_page_write_standby :
-    assert property ($changed(tree_count[b]) || $changed(base_score[b]) |-> page_writable_q);
+    assert property ($changed(page) |-> page_writable_q);
   end
 
 endmodule
@@ -322,5 +353,7 @@ bind cm_regs cm_regs_checker u_cm_regs_checker (
     .latency        (latency_q),
     .tree_max       (u_bank.tree_max_q),
     .tree_count     (u_bank.tree_count_q),
-    .base_score     (u_bank.base_score_q)
+    .base_score     (u_bank.base_score_q),
+    .class_count    (u_bank.class_count_q),
+    .class_map      (u_bank.class_map_q)
 );
