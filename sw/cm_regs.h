@@ -42,9 +42,13 @@
 #define CM_SWAP_LO                 0x0070u
 #define CM_SWAP_HI                 0x0074u
 #define CM_BANK_STATUS             0x0078u
+#define CM_CLASSES                 0x007Cu
+#define CM_BASE_SCORE_1            0x0080u
+#define CM_BASE_SCORE_2            0x0084u
+#define CM_BASE_SCORE_3            0x0088u
 
 #define CM_ID_VALUE                0x43505344u
-#define CM_VERSION_VALUE           0x00020000u
+#define CM_VERSION_VALUE           0x00030000u
 
 #define CM_CTRL_RUN_SHIFT          0
 #define CM_CTRL_RUN_MASK           0x00000001u
@@ -68,13 +72,27 @@
 #define CM_LATENCY_MIN_SHIFT       0
 #define CM_LATENCY_MIN_MASK        0x00001FFFu
 
-/* MODEL, BASE_SCORE and CH_SCORE_THRESHOLD reach the bank named by BANK_SEL */
+/* MODEL, CLASSES, the base scores and CH_SCORE_THRESHOLD reach the bank
+ * named by BANK_SEL */
 #define CM_MODEL_T_SHIFT           0
 #define CM_MODEL_T_MASK            0x0000007Fu
 #define CM_MODEL_T_MAX             64u
 
+#define CM_CLASSES_N_SHIFT         0
+#define CM_CLASSES_N_MASK          0x00000007u
+#define CM_CLASSES_N_MAX           4u
+#define CM_CLASSES_RESET           0x00002101u
+
+/* Decision class code (CM_CLASS_*) of model class k, never saturated */
+#define CM_CLASSES_MAP_SHIFT(k)    (8u + 2u * (unsigned)(k))
+#define CM_CLASSES_MAP_MASK(k)     (0x3u << CM_CLASSES_MAP_SHIFT(k))
+#define CM_CLASSES_MAP(value, k)   (((value) >> CM_CLASSES_MAP_SHIFT(k)) & 0x3u)
+
+/* BASE_SCORE holds model class 0, BASE_SCORE_1 to BASE_SCORE_3 the others */
 #define CM_BASE_SCORE_SHIFT        0
 #define CM_BASE_SCORE_MASK         0x0000FFFFu
+#define CM_BASE_SCORE_REG(k) \
+  ((k) == 0 ? CM_BASE_SCORE : CM_BASE_SCORE_1 + 4u * ((unsigned)(k) - 1u))
 
 #define CM_SYNC_HI_SHIFT           0
 #define CM_SYNC_HI_MASK            0x0000FFFFu
@@ -296,6 +314,29 @@
 #define CM_CH_DEAD_TIME_RESET      0x04000000u
 #define CM_CH_ENERGY_RESET         0x00080100u
 #define CM_CH_SINKS_RESET          0x003F0249u
+
+/* ============================================================================
+ * Event records and waveform entries
+ * ============================================================================ */
+/* Word 0 of an event record and of a waveform entry header, 64 bits */
+#define CM_W0_CHANNEL_SHIFT        0
+#define CM_W0_CHANNEL_MASK         0x000000000000000Full
+#define CM_W0_CLASS_SHIFT          4
+#define CM_W0_CLASS_MASK           0x0000000000000030ull
+#define CM_W0_BANK_SHIFT           6
+#define CM_W0_BANK_MASK            0x0000000000000040ull
+#define CM_W0_SEQ_SHIFT            8
+#define CM_W0_SEQ_MASK             0x0000000000FFFF00ull
+#define CM_W0_SCORE_SHIFT          24
+#define CM_W0_SCORE_MASK           0x0000FFFFFF000000ull
+#define CM_W0_MODEL_CLASS_SHIFT    61
+#define CM_W0_MODEL_CLASS_MASK     0x6000000000000000ull
+
+/* Stamp of an event record, sample count N of a waveform entry */
+#define CM_EVENT_W0_STAMP_SHIFT    48
+#define CM_EVENT_W0_STAMP_MASK     0x1FFF000000000000ull
+#define CM_WAVE_W0_SAMPLES_SHIFT   48
+#define CM_WAVE_W0_SAMPLES_MASK    0x01FF000000000000ull
 
 /* ============================================================================
  * Histogram window
