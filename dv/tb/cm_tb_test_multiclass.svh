@@ -285,8 +285,8 @@
       flags = cm_tb.u_ring.records[index].entry[4][41:21];
       ch    = int'(word0[3:0]);
       decision_expect(row, decision_threshold[row] + (ch == 1 ? 1 : 0), margin, winner, tie);
-      if (flags[FLAG_SATURATED]) expected_class = CLASS_SATURATED;
-      else if (flags[FLAG_PILEUP]) expected_class = CLASS_PILEUP;
+      if (flags[FLAG_SATURATED]) expected_class = int'(CLASS_SATURATED);
+      else if (flags[FLAG_PILEUP]) expected_class = int'(CLASS_PILEUP);
       else expected_class = (decision_map[row] >> (2 * winner)) & 3;
       what = $sformatf("multiclass_decisions row %0d, channel %0d", row, ch);
       if (int'($signed(word0[47:24])) != margin || int'(word0[62:61]) != winner
