@@ -201,6 +201,14 @@ module cm_tb_cover
   int unsigned ring_base[RING_COUNT];
   int unsigned ring_size[RING_COUNT];
 
+  // Class counts and thresholds of each bank as accepted over APB. A bank's
+  // records are judged with its settings when the host reads them, which
+  // holds because no test rewrites a bank before its records are read.
+  int          bank_sel;
+  int          active_seen;
+  int          class_count[NUM_BANKS];
+  logic [23:0] threshold[NUM_BANKS][NUM_CHANNELS];
+
   function automatic int drop_counter(int unsigned addr);
     case (addr)
       REG_FAB_DROP_EVENT:      return DROP_FAB_EVENT;
@@ -291,14 +299,6 @@ module cm_tb_cover
   // ==========================================================================
   // Model classes
   // ==========================================================================
-  // Class counts and thresholds of each bank as accepted over APB. A bank's
-  // records are judged with its settings when the host reads them, which
-  // holds because no test rewrites a bank before its records are read.
-  int          bank_sel;
-  int          active_seen;
-  int          class_count[NUM_BANKS];
-  logic [23:0] threshold[NUM_BANKS][NUM_CHANNELS];
-
   function automatic void sample_class_write(int unsigned addr, logic [APB_DATA_W-1:0] data);
     logic [31:0] merged;
     int          ch;
