@@ -189,9 +189,11 @@ corruption or hang.
 - cm_tree has no interlock of its own against a model window access to a
   bank that the engine reads. The access rules of cm_regs prevent it, and
   the tree checker asserts it in simulation.
-- The disarm at the swap edge is tested with the block idle, not while
-  pulses run. An ARM write refused while idle with the other bank DRAINING
-  is not tested, because an idle drain lasts one edge.
+- The disarm at the swap edge is tested with the block idle
+  (bank_access_rules) and with pulses running between banks of different
+  class counts (multiclass_disarm_race). An ARM write refused while idle
+  with the other bank DRAINING is not tested, because an idle drain lasts
+  one edge.
 - bank_swap_sustained runs in Verilator only, because of its length.
 - On this tree `.ci/run` did not pass in one run. It stopped at coverage on
   a moved exclusion line and two cover points, and after their fix coverage
