@@ -743,7 +743,7 @@ module cm_tb_test
                                       'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h00020000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00030000, "VERSION");
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
@@ -785,7 +785,7 @@ module cm_tb_test
   endtask
 
   task automatic refused_accesses();
-    int unsigned unmapped[6] = '{'h007C, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
+    int unsigned unmapped[6] = '{'h008C, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
     // Unmapped reads and writes
     foreach (unmapped[index]) begin
       cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);
@@ -1305,6 +1305,7 @@ module cm_tb_test
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
   `include "cm_tb_test_bank.svh"
+  `include "cm_tb_test_multiclass.svh"
 
   // ==========================================================================
   // Selection
@@ -1357,6 +1358,10 @@ module cm_tb_test
     TEST_BANK_SWAP_BOUNDARY,
     TEST_BANK_SWAP_HISTOGRAM,
     TEST_BANK_ACCESS_RULES,
+    TEST_MULTICLASS_SUSTAINED,
+    TEST_MULTICLASS_REGISTERS,
+    TEST_MULTICLASS_DECISIONS,
+    TEST_MULTICLASS_DISARM_RACE,
     TEST_NONE
   } test_e;
 
@@ -1412,6 +1417,10 @@ module cm_tb_test
       "bank_swap_boundary":       return TEST_BANK_SWAP_BOUNDARY;
       "bank_swap_histogram":      return TEST_BANK_SWAP_HISTOGRAM;
       "bank_access_rules":        return TEST_BANK_ACCESS_RULES;
+      "multiclass_sustained":     return TEST_MULTICLASS_SUSTAINED;
+      "multiclass_registers":     return TEST_MULTICLASS_REGISTERS;
+      "multiclass_decisions":     return TEST_MULTICLASS_DECISIONS;
+      "multiclass_disarm_race":   return TEST_MULTICLASS_DISARM_RACE;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1691,6 +1700,31 @@ module cm_tb_test
   initial begin : p_bank_access_rules
     wait (run_test == TEST_BANK_ACCESS_RULES);
     bank_access_rules();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_multiclass_sustained
+    wait (run_test == TEST_MULTICLASS_SUSTAINED);
+    cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 1500;
+    multiclass_sustained(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_multiclass_registers
+    wait (run_test == TEST_MULTICLASS_REGISTERS);
+    multiclass_registers();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_multiclass_decisions
+    wait (run_test == TEST_MULTICLASS_DECISIONS);
+    multiclass_decisions();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_multiclass_disarm_race
+    wait (run_test == TEST_MULTICLASS_DISARM_RACE);
+    multiclass_disarm_race();
     run_done = 1'b1;
   end
 
