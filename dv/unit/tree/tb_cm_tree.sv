@@ -17,11 +17,12 @@ module tb_cm_tree;
     input longint      at_edge,
     input int          idle
   );
-  import "DPI-C" function int cm_model_eval_bank(
+  import "DPI-C" function int cm_model_eval_multi(
     input  int features[NUM_FEATURES],
     input  int ch,
     input  int bank,
-    output int score
+    output int margin,
+    output int model_class
   );
   import "DPI-C" function void cm_model_ratio_log(input string path);
 
@@ -33,12 +34,20 @@ module tb_cm_tree;
   localparam int unsigned DRAIN_CYCLES = 80;
   localparam int FEATURE_MIN = -(1 <<< (FEATURE_W - 1));
   localparam int FEATURE_MAX = (1 <<< (FEATURE_W - 1)) - 1;
+  localparam int LEAF_MIN = -(1 <<< (LEAF_W - 1));
+  localparam int LEAF_MAX = (1 <<< (LEAF_W - 1)) - 1;
+  localparam int SCORE_MIN = -(1 <<< (SCORE_W - 1));
+  localparam int SCORE_MAX = (1 <<< (SCORE_W - 1)) - 1;
+  localparam int LEAF_INDICES = 2 * LEAF_PAIRS;
+  localparam int CLASS_MAPS = 81;
 
   // Register offsets
   localparam int REG_MODEL = 'h18;
   localparam int REG_BASE_SCORE = 'h1C;
   localparam int REG_TREE_MAX = 'h64;
   localparam int REG_BANK_SEL = 'h68;
+  localparam int REG_CLASSES = 'h7C;
+  localparam int REG_BASE_SCORE_1 = 'h80;
   localparam int REG_CHANNEL = 'h400;
   localparam int CHANNEL_STRIDE = 'h40;
   localparam int CH_SCORE_THRESHOLD = 'h28;
@@ -287,7 +296,11 @@ module tb_cm_tree;
   // ==========================================================================
   // Configuration
   // ==========================================================================
-  int tree_counts[NUM_BANKS];
+  int tree_counts [NUM_BANKS];
+  int class_counts[NUM_BANKS];
+  int class_maps  [NUM_BANKS][MODEL_CLASSES];
+  int base_scores [NUM_BANKS][MODEL_CLASSES];
+  int thresholds  [NUM_BANKS][ NUM_CHAN];
 
   function automatic int random_threshold();
     return int'($urandom_range(400000)) - 200000;
@@ -297,28 +310,108 @@ module tb_cm_tree;
     return int'($urandom_range(2000)) - 1000;
   endfunction
 
-  task automatic configure_bank(input int bank, input int trees, input int base,
-                                input bit random_thresholds);
-    tree_counts[bank] = trees;
-    global_cfg.tree_count[bank] = TREE_COUNT_W'(trees);
-    global_cfg.base_score[bank] = BASE_SCORE_W'(base);
+  function automatic int random_base_wide();
+    case ($urandom_range(
+        5
+    ))
+      0: return LEAF_MIN;
+      1: return LEAF_MAX;
+      2: return random_base();
+      default: return int'($urandom_range(65535)) + LEAF_MIN;
+    endcase
+  endfunction
+
+  function automatic int random_threshold_wide();
+    case ($urandom_range(
+        9
+    ))
+      0: return SCORE_MIN;
+      1: return SCORE_MAX;
+      2, 3: return int'($urandom_range(4000)) - 2000;
+      4, 5, 6: return int'($urandom_range(80000)) - 40000;
+      default: return random_threshold();
+    endcase
+  endfunction
+
+  function automatic int base_address(input int model_class);
+    return (model_class == 0) ? REG_BASE_SCORE : REG_BASE_SCORE_1 + 4 * (model_class - 1);
+  endfunction
+
+  // CLASSES and the four base scores of a bank, to the ports and the model
+  task automatic write_classes(input int bank);
+    logic [APB_DATA_W-1:0] classes;
+    classes = APB_DATA_W'(class_counts[bank]);
+    global_cfg.class_last[bank] = MODEL_CLASS_W'(class_counts[bank] - 1);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      global_cfg.class_map[bank][k] = class_e'(class_maps[bank][k]);
+      global_cfg.base_score[bank][k] = BASE_SCORE_W'(base_scores[bank][k]);
+      classes |= APB_DATA_W'(class_maps[bank][k]) << (8 + 2 * k);
+    end
     register_write(REG_BANK_SEL, bank);
-    register_write(REG_MODEL, trees);
-    register_write(REG_BASE_SCORE, base & 'hFFFF);
-    for (int c = 0; c < NUM_CHAN; c++) begin
-      int threshold;
-      threshold = random_thresholds ? random_threshold() : 0;
-      channel_cfg[c].score_threshold[bank] = SCORE_W'(threshold);
-      register_write(REG_CHANNEL + CHANNEL_STRIDE * c + CH_SCORE_THRESHOLD, threshold & 'hFFFFFF);
+    register_write(REG_CLASSES, classes);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      register_write(base_address(k), base_scores[bank][k] & 'hFFFF);
     end
   endtask
 
-  // Random tree count, base score and thresholds on the ports of a bank no
-  // pulse uses, so a pulse that takes any of them fails its checks
+  task automatic write_threshold(input int bank, input int channel, input int threshold);
+    thresholds[bank][channel] = threshold;
+    channel_cfg[channel].score_threshold[bank] = SCORE_W'(threshold);
+    register_write(REG_BANK_SEL, bank);
+    register_write(REG_CHANNEL + CHANNEL_STRIDE * channel + CH_SCORE_THRESHOLD,
+                   threshold & 'hFFFFFF);
+  endtask
+
+  task automatic write_tree_count(input int bank, input int trees);
+    tree_counts[bank] = trees;
+    global_cfg.tree_count[bank] = TREE_COUNT_W'(trees);
+    register_write(REG_BANK_SEL, bank);
+    register_write(REG_MODEL, trees);
+  endtask
+
+  task automatic reset_map(input int bank);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      class_maps[bank][k] = int'(CLASS_MAP_RESET[k]);
+    end
+  endtask
+
+  // Class map number 0 to 80, one base-3 digit per model class
+  task automatic numbered_map(input int bank, input int number);
+    int rest;
+    rest = number;
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      class_maps[bank][k] = rest % 3;
+      rest = rest / 3;
+    end
+  endtask
+
+  // One-score bank with the reset class map. The base scores of model
+  // classes 1 to 3 are random because a one-score bank never reads them.
+  task automatic configure_bank(input int bank, input int trees, input int base,
+                                input bit random_thresholds);
+    write_tree_count(bank, trees);
+    class_counts[bank] = 1;
+    reset_map(bank);
+    base_scores[bank][0] = base;
+    for (int k = 1; k < MODEL_CLASSES; k++) begin
+      base_scores[bank][k] = random_base_wide();
+    end
+    write_classes(bank);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      write_threshold(bank, c, random_thresholds ? random_threshold() : 0);
+    end
+  endtask
+
+  // Random tree count, classes, base scores and thresholds on the ports of a
+  // bank no pulse uses, so a pulse that takes any of them fails its checks
   task automatic scramble_bank(input int bank);
     tree_counts[bank] = $urandom_range(MAX_TREES, 1);
     global_cfg.tree_count[bank] = TREE_COUNT_W'(tree_counts[bank]);
-    global_cfg.base_score[bank] = BASE_SCORE_W'($urandom());
+    global_cfg.class_last[bank] = MODEL_CLASS_W'($urandom());
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      global_cfg.class_map[bank][k] = class_e'($urandom_range(2));
+      global_cfg.base_score[bank][k] = BASE_SCORE_W'($urandom());
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       channel_cfg[c].score_threshold[bank] = SCORE_W'(random_threshold());
     end
@@ -348,17 +441,24 @@ module tb_cm_tree;
   typedef struct {
     longint due;
     int     bank;
+    int     classes;
     int     class_id;
-    int     score;
+    int     model_class;
+    int     margin;
     pulse_t pulse;
   } expect_t;
 
-  expect_t     expected        [          $];
+  expect_t     expected        [$];
   longint      last_issue_edge;
   int unsigned decisions;
   int unsigned bank_seen       [NUM_BANKS];
-  int unsigned class_seen      [NUM_BANKS]    [NUM_CLASSES];
+  int unsigned class_seen      [NUM_BANKS][NUM_CLASSES];
   int unsigned busy_accesses;
+
+  // Winners by bank, class count and model class, and the decision class
+  // that the map gave each winner when no flag decided
+  int unsigned winner_seen     [NUM_BANKS][MODEL_CLASSES][MODEL_CLASSES];
+  int unsigned map_seen        [MODEL_CLASSES][NUM_CLASSES];
 
   function automatic pulse_t random_pulse(input int channel);
     pulse_t pulse;
@@ -382,24 +482,28 @@ module tb_cm_tree;
     return pulse;
   endfunction
 
-  function automatic int evaluate(input pulse_t pulse, input int bank, output int score);
+  function automatic int evaluate(input pulse_t pulse, input int bank, output int margin,
+                                  output int model_class);
     int features[NUM_FEATURES];
     for (int f = 0; f < NUM_FEATURES; f++) begin
       features[f] = int'(pulse.features[f]);
     end
-    return cm_model_eval_bank(features, int'(pulse.channel), bank, score);
+    return cm_model_eval_multi(features, int'(pulse.channel), bank, margin, model_class);
   endfunction
 
   // Issues trees 0..T_b-1 of the bank on consecutive edges, from the next edge
   task automatic issue_pulse(input pulse_t pulse, input int bank);
     expect_t entry;
-    int      score;
+    int      margin;
+    int      model_class;
     int      trees;
-    entry.class_id = evaluate(pulse, bank, score);
-    entry.score    = score;
-    entry.bank     = bank;
-    entry.pulse    = pulse;
-    trees          = tree_counts[bank];
+    entry.class_id    = evaluate(pulse, bank, margin, model_class);
+    entry.margin      = margin;
+    entry.model_class = model_class;
+    entry.bank        = bank;
+    entry.classes     = class_counts[bank];
+    entry.pulse       = pulse;
+    trees             = tree_counts[bank];
     for (int t = 0; t < trees; t++) begin
       @(posedge clk);
       issue.valid <= 1'b1;
@@ -428,6 +532,10 @@ module tb_cm_tree;
     check(!busy, "busy still set after the pipeline drained");
   endtask
 
+  function automatic bit flag_decided(input pulse_t pulse);
+    return pulse.features[FEAT_FLAGS][FLAG_SATURATED] || pulse.features[FEAT_FLAGS][FLAG_PILEUP];
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (decision.valid) begin
@@ -446,23 +554,37 @@ module tb_cm_tree;
                 entry.bank
                 ));
           check(int'(decision.class_id) == entry.class_id, $sformatf(
-                "channel %0d bank %0d class %0d, expected %0d",
+                "channel %0d bank %0d n %0d class %0d, expected %0d",
                 entry.pulse.channel,
                 entry.bank,
+                entry.classes,
                 decision.class_id,
                 entry.class_id
                 ));
-          check(int'(decision.score) == entry.score, $sformatf(
-                "channel %0d bank %0d score %0d, expected %0d",
+          check(int'(decision.model_class) == entry.model_class, $sformatf(
+                "channel %0d bank %0d n %0d model class %0d, expected %0d",
                 entry.pulse.channel,
                 entry.bank,
+                entry.classes,
+                decision.model_class,
+                entry.model_class
+                ));
+          check(int'(decision.score) == entry.margin, $sformatf(
+                "channel %0d bank %0d n %0d margin %0d, expected %0d",
+                entry.pulse.channel,
+                entry.bank,
+                entry.classes,
                 decision.score,
-                entry.score
+                entry.margin
                 ));
           check(decision.pulse == entry.pulse, $sformatf(
                 "pulse context changed: %h, expected %h", decision.pulse, entry.pulse));
           bank_seen[entry.bank]++;
           class_seen[entry.bank][entry.class_id]++;
+          winner_seen[entry.bank][entry.classes-1][entry.model_class]++;
+          if (!flag_decided(entry.pulse)) begin
+            map_seen[entry.model_class][entry.class_id]++;
+          end
         end
       end
       while (expected.size() > 0 && expected[0].due < edge_count) begin
@@ -486,6 +608,32 @@ module tb_cm_tree;
   function automatic bit every_class(input int bank);
     return class_seen[bank][CLASS_GAMMA] > 0 && class_seen[bank][CLASS_NEUTRON] > 0 &&
         class_seen[bank][CLASS_PILEUP] > 0 && class_seen[bank][CLASS_SATURATED] > 0;
+  endfunction
+
+  // Every model class that can win at each class count, in both banks
+  function automatic bit every_winner();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int n = 1; n <= MODEL_CLASSES; n++) begin
+        for (int k = 0; k < ((n > 2) ? n : 2); k++) begin
+          if (winner_seen[b][n-1][k] == 0) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every decision class at every map entry
+  function automatic bit every_map_entry();
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      for (int c = 0; c < NUM_CLASSES - 1; c++) begin
+        if (map_seen[k][c] == 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
   endfunction
 
   // ==========================================================================
@@ -567,6 +715,7 @@ module tb_cm_tree;
     bit     branch;
     int     score;
     int     class_id;
+    int     model_class;
 
     left   = longint'(fi) <<< shift;
     right  = longint'(fj) * longint'(constant);
@@ -581,7 +730,7 @@ module tb_cm_tree;
         pulse.features[0] = FEATURE_W'(fi);
         pulse.features[1] = FEATURE_W'(fj);
         pulse.features[FEAT_FLAGS] = '0;
-        class_id = evaluate(pulse, 0, score);
+        class_id = evaluate(pulse, 0, score, model_class);
         check(score == (branch ? 1000 : -1000) * trees, $sformatf(
               "model score %0d for fi %0d k %0d fj %0d c %0d, exact branch %0d",
               score,
@@ -593,6 +742,8 @@ module tb_cm_tree;
               ));
         check(class_id == (branch ? int'(CLASS_NEUTRON) : int'(CLASS_GAMMA)), $sformatf(
               "model class %0d for exact branch %0d", class_id, branch));
+        check(model_class == (branch ? 0 : 1), $sformatf(
+              "model class %0d won for exact branch %0d", model_class, branch));
         issue_pulse(pulse, 0);
       end
       drain();
@@ -653,6 +804,652 @@ module tb_cm_tree;
   endtask
 
   // ==========================================================================
+  // Multi-class random traffic
+  // ==========================================================================
+  int map_order[CLASS_MAPS];
+  int map_next;
+  bit map_used [CLASS_MAPS];
+
+  task automatic shuffle_maps();
+    for (int i = 0; i < CLASS_MAPS; i++) begin
+      map_order[i] = i;
+      map_used[i]  = 1'b0;
+    end
+    for (int i = CLASS_MAPS - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j            = $urandom_range(i);
+      swap         = map_order[i];
+      map_order[i] = map_order[j];
+      map_order[j] = swap;
+    end
+    map_next = 0;
+  endtask
+
+  // Next map of the shuffled list, so a run of 81 banks sees every map
+  task automatic next_map(input int bank);
+    int number;
+    number = map_order[map_next%CLASS_MAPS];
+    map_next++;
+    map_used[number] = 1'b1;
+    numbered_map(bank, number);
+  endtask
+
+  function automatic bit every_map();
+    foreach (map_used[i]) begin
+      if (!map_used[i]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic random_classes(input int bank, input int count, input int trees);
+    write_tree_count(bank, trees);
+    class_counts[bank] = count;
+    next_map(bank);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      base_scores[bank][k] = random_base_wide();
+    end
+    write_classes(bank);
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      write_threshold(bank, c, random_threshold_wide());
+    end
+  endtask
+
+  task automatic multiclass_phase(input int count_0, input int trees_0, input int count_1,
+                                  input int trees_1);
+    int pulses;
+    random_classes(0, count_0, trees_0);
+    random_classes(1, count_1, trees_1);
+    set_tree_max();
+    pulses = pulses_for((trees_0 + trees_1 + 1) / 2) / 2;
+    back_to_back(pulses, 3);
+    random_gaps(pulses / 2, 3);
+    alternate(pulses / 2);
+    back_to_back(pulses / 2, 3);
+    drain();
+  endtask
+
+  function automatic int random_count();
+    return $urandom_range(MODEL_CLASSES, 1);
+  endfunction
+
+  function automatic int random_trees();
+    return ($urandom_range(1) != 0) ? $urandom_range(9, 1) : $urandom_range(MAX_TREES, 1);
+  endfunction
+
+  // ==========================================================================
+  // Selected-leaf models
+  // ==========================================================================
+  // Level d of every tree tests the sign of feature d, so a pulse picks its
+  // leaf index with the signs of features 0 to 5. Odd levels use ratio nodes
+  // with c = 0, which branch on the same sign.
+  task automatic fill_select_nodes(input int bank);
+    node_t node;
+    for (int t = 0; t < MAX_TREES; t++) begin
+      for (int d = 0; d < TREE_DEPTH; d++) begin
+        for (int p = 0; p < (1 << d); p++) begin
+          node = '0;
+          if (d % 2 == 0) begin
+            node.threshold.ratio     = 1'b0;
+            node.threshold.feature_i = FEATURE_IDX_W'(d);
+            node.threshold.threshold = '0;
+          end else begin
+            node.ratio.ratio     = 1'b1;
+            node.ratio.feature_i = FEATURE_IDX_W'(d);
+            node.ratio.feature_j = random_index();
+            node.ratio.shift     = RATIO_K_W'($urandom());
+            node.ratio.constant  = '0;
+          end
+          node_image[bank][t][(1<<d)-1+p] = node;
+        end
+      end
+    end
+  endtask
+
+  function automatic int leaf_value(input int bank, input int tree, input int index);
+    logic [LEAF_PAIR_W-1:0] pair;
+    pair = leaf_image[bank][tree][index/2];
+    if (index % 2 == 0) begin
+      return int'($signed(pair[LEAF_W-1:0]));
+    end
+    return int'($signed(pair[LEAF_PAIR_W-1:LEAF_W]));
+  endfunction
+
+  task automatic set_leaf(input int bank, input int tree, input int index, input int value);
+    if (index % 2 == 0) begin
+      leaf_image[bank][tree][index/2][LEAF_W-1:0] = LEAF_W'(value);
+    end else begin
+      leaf_image[bank][tree][index/2][LEAF_PAIR_W-1:LEAF_W] = LEAF_W'(value);
+    end
+  endtask
+
+  function automatic pulse_t select_pulse(input int channel, input int index);
+    pulse_t pulse;
+    pulse = random_pulse(channel);
+    pulse.features[FEAT_FLAGS] = '0;
+    case ($urandom_range(
+        15
+    ))
+      0: pulse.features[FEAT_FLAGS][FLAG_SATURATED] = 1'b1;
+      1: pulse.features[FEAT_FLAGS][FLAG_PILEUP] = 1'b1;
+      default: ;
+    endcase
+    for (int d = 0; d < TREE_DEPTH; d++) begin
+      if ((index >> (TREE_DEPTH - 1 - d)) % 2 != 0) begin
+        pulse.features[d] = FEATURE_W'(($urandom_range(7) == 0) ? 0 : $urandom_range(FEATURE_MAX));
+      end else begin
+        pulse.features[d] = FEATURE_W'(-1 - int'($urandom_range(FEATURE_MAX)));
+      end
+    end
+    return pulse;
+  endfunction
+
+  // Scores of a selected leaf index, summed here from the leaf image
+  task automatic class_sums(input int bank, input int index, output longint sums[MODEL_CLASSES]);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      sums[k] = longint'(base_scores[bank][k]);
+    end
+    for (int t = 0; t < tree_counts[bank]; t++) begin
+      sums[t%class_counts[bank]] += longint'(leaf_value(bank, t, index));
+    end
+  endtask
+
+  function automatic longint best_other(input longint sums[MODEL_CLASSES], input int count);
+    longint best;
+    best = sums[1];
+    for (int k = 2; k < count; k++) begin
+      if (sums[k] > best) begin
+        best = sums[k];
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic longint margin_of(input longint sums[MODEL_CLASSES], input int count);
+    return (count == 1) ? sums[0] : sums[0] - best_other(sums, count);
+  endfunction
+
+  function automatic int winner_of(input longint sums[MODEL_CLASSES], input int count,
+                                   input longint margin, input longint threshold);
+    int winner;
+    if (margin >= threshold) begin
+      return 0;
+    end
+    winner = 1;
+    for (int k = 2; k < count; k++) begin
+      if (sums[k] > sums[winner]) begin
+        winner = k;
+      end
+    end
+    return winner;
+  endfunction
+
+  // ==========================================================================
+  // Known-score pulses
+  // ==========================================================================
+  // Outcomes of the decision rule met by known-score pulses, by class count
+  int unsigned at_threshold   [MODEL_CLASSES];
+  int unsigned below_threshold[MODEL_CLASSES];
+  int unsigned class0_tie     [MODEL_CLASSES];
+  int unsigned best_tie       [MODEL_CLASSES][8];
+  int unsigned lower_tie      [MODEL_CLASSES];
+  int unsigned model_misses;
+  longint      margin_high    [MODEL_CLASSES];
+  longint      margin_low     [MODEL_CLASSES];
+
+  task automatic clear_rule_counts();
+    model_misses = 0;
+    for (int n = 0; n < MODEL_CLASSES; n++) begin
+      at_threshold[n]    = 0;
+      below_threshold[n] = 0;
+      class0_tie[n]      = 0;
+      lower_tie[n]       = 0;
+      margin_high[n]     = longint'(SCORE_MIN) - 1;
+      margin_low[n]      = longint'(SCORE_MAX) + 1;
+      for (int mask = 0; mask < 8; mask++) begin
+        best_tie[n][mask] = 0;
+      end
+    end
+  endtask
+
+  task automatic count_outcome(input longint sums[MODEL_CLASSES], input int count,
+                               input longint margin, input longint threshold, input int winner);
+    longint best;
+    int     mask;
+    int     ties;
+    if (margin == threshold) begin
+      at_threshold[count-1]++;
+    end
+    if (margin == threshold - 1) begin
+      below_threshold[count-1]++;
+    end
+    if (count < 2) begin
+      return;
+    end
+    best = best_other(sums, count);
+    if (sums[0] == best) begin
+      class0_tie[count-1]++;
+    end
+    if (winner == 0) begin
+      return;
+    end
+    mask = 0;
+    ties = 0;
+    for (int k = 1; k < count; k++) begin
+      if (sums[k] == best) begin
+        mask |= 1 << (k - 1);
+        ties++;
+      end
+    end
+    if (ties >= 2) begin
+      best_tie[count-1][mask]++;
+    end
+    for (int j = 1; j < count; j++) begin
+      for (int k = j + 1; k < count; k++) begin
+        if (sums[j] == sums[k] && sums[j] < best) begin
+          lower_tie[count-1]++;
+        end
+      end
+    end
+  endtask
+
+  // The model's decision is first checked against the rule applied here to
+  // the summed scores, then the pulse is issued and checked at the port
+  task automatic issue_known(input int bank, input int channel, input int index);
+    pulse_t pulse;
+    longint sums     [MODEL_CLASSES];
+    longint margin;
+    longint threshold;
+    int     winner;
+    int     class_id;
+    int     model_margin;
+    int     model_winner;
+    int     model_class_id;
+
+    pulse = select_pulse(channel, index);
+    class_sums(bank, index, sums);
+    margin    = margin_of(sums, class_counts[bank]);
+    threshold = longint'(thresholds[bank][channel]);
+    winner    = winner_of(sums, class_counts[bank], margin, threshold);
+    if (pulse.features[FEAT_FLAGS][FLAG_SATURATED]) begin
+      class_id = int'(CLASS_SATURATED);
+    end else if (pulse.features[FEAT_FLAGS][FLAG_PILEUP]) begin
+      class_id = int'(CLASS_PILEUP);
+    end else begin
+      class_id = class_maps[bank][winner];
+    end
+
+    model_class_id = evaluate(pulse, bank, model_margin, model_winner);
+    if (longint'(model_margin) != margin || model_winner != winner || model_class_id != class_id)
+        begin
+      model_misses++;
+      check(1'b0, $sformatf(
+            "model gives margin %0d class %0d winner %0d, rule %0d %0d %0d (bank %0d n %0d T %0d index %0d)",
+            model_margin,
+            model_class_id,
+            model_winner,
+            margin,
+            class_id,
+            winner,
+            bank,
+            class_counts[bank],
+            tree_counts[bank],
+            index
+            ));
+    end
+    if (margin > margin_high[class_counts[bank]-1]) begin
+      margin_high[class_counts[bank]-1] = margin;
+    end
+    if (margin < margin_low[class_counts[bank]-1]) begin
+      margin_low[class_counts[bank]-1] = margin;
+    end
+    if (!flag_decided(pulse)) begin
+      count_outcome(sums, class_counts[bank], margin, threshold, winner);
+    end
+    issue_pulse(pulse, bank);
+  endtask
+
+  // ==========================================================================
+  // Ties
+  // ==========================================================================
+  localparam int TIE_LEAF = 300;
+  localparam int TIE_SPREAD = 6000;
+  localparam int TIE_GAP = 3000;
+  localparam int TIE_DELTA = 2000;
+
+  int tie_targets[NUM_BANKS];
+  int tie_variants[NUM_BANKS][MODEL_CLASSES];
+
+  // Index 0 adds nothing, 1 and 2 add one and minus one per tree, 3 adds the
+  // largest leaf and the others small random leaves, so every base score
+  // stays in range
+  task automatic fill_tie_leaves(input int bank);
+    for (int t = 0; t < MAX_TREES; t++) begin
+      for (int i = 0; i < LEAF_INDICES; i++) begin
+        case (i)
+          0: set_leaf(bank, t, i, 0);
+          1: set_leaf(bank, t, i, 1);
+          2: set_leaf(bank, t, i, -1);
+          3: set_leaf(bank, t, i, TIE_LEAF);
+          default: set_leaf(bank, t, i, int'($urandom_range(2 * TIE_LEAF)) - TIE_LEAF);
+        endcase
+      end
+    end
+  endtask
+
+  function automatic int tie_patterns(input int count);
+    return (count == 4) ? 6 : (count == 3) ? 3 : 1;
+  endfunction
+
+  // Scores at the target index: the best other classes tie at x in the
+  // pattern, and s_0 = x + delta gives m = delta
+  task automatic tie_setup(input int bank, input int count, input int trees);
+    longint wanted  [MODEL_CLASSES];
+    longint leaves  [MODEL_CLASSES];
+    longint x;
+    longint margin;
+    int     variant;
+    int     pattern;
+    int     target;
+
+    write_tree_count(bank, trees);
+    class_counts[bank] = count;
+    next_map(bank);
+    variant = tie_variants[bank][count-1];
+    tie_variants[bank][count-1]++;
+    pattern = variant % tie_patterns(count);
+    target  = $urandom_range(LEAF_INDICES - 1);
+    if (variant % 5 == 0) begin
+      target = variant % 4;
+    end
+    tie_targets[bank] = target;
+
+    x = longint'($urandom_range(2 * TIE_SPREAD)) - longint'(TIE_SPREAD);
+    for (int k = 1; k < MODEL_CLASSES; k++) begin
+      wanted[k] = x - 1 - longint'($urandom_range(TIE_GAP - 1));
+    end
+    case (count)
+      2: wanted[1] = x;
+      3: begin
+        case (pattern)
+          0: begin
+            wanted[1] = x;
+            wanted[2] = x;
+          end
+          1: wanted[2] = x;
+          default: begin
+            wanted[1] = x;
+            wanted[2] = x - 1;
+          end
+        endcase
+      end
+      4: begin
+        case (pattern)
+          0: begin
+            wanted[1] = x;
+            wanted[2] = x;
+          end
+          1: begin
+            wanted[1] = x;
+            wanted[3] = x;
+          end
+          2: begin
+            wanted[2] = x;
+            wanted[3] = x;
+          end
+          3: begin
+            wanted[1] = x;
+            wanted[2] = x;
+            wanted[3] = x;
+          end
+          4: begin
+            wanted[2] = wanted[1];
+            wanted[3] = x;
+          end
+          default: begin
+            wanted[1] = x;
+            wanted[3] = wanted[2];
+          end
+        endcase
+      end
+      default: ;
+    endcase
+    case ((variant / tie_patterns(count)) % 3)
+      0: wanted[0] = x;
+      1: wanted[0] = x + (($urandom_range(1) != 0) ? 1 : -1);
+      default: wanted[0] = x + longint'($urandom_range(2 * TIE_DELTA)) - longint'(TIE_DELTA);
+    endcase
+    margin = (count == 1) ? wanted[0] : wanted[0] - x;
+
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      base_scores[bank][k] = 0;
+    end
+    class_sums(bank, target, leaves);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      if (k < count) begin
+        base_scores[bank][k] = int'(wanted[k] - leaves[k]);
+        check(base_scores[bank][k] >= LEAF_MIN && base_scores[bank][k] <= LEAF_MAX, $sformatf(
+              "tie base score %0d out of range", base_scores[bank][k]));
+      end else begin
+        base_scores[bank][k] = random_base_wide();
+      end
+    end
+    write_classes(bank);
+
+    // Thresholds at m, one above m (m one below) and one below m
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      case (c % 4)
+        0: write_threshold(bank, c, int'(margin));
+        1: write_threshold(bank, c, int'(margin) + 1);
+        2: write_threshold(bank, c, int'(margin) - 1);
+        default: write_threshold(bank, c, int'(margin) + int'($urandom_range(10)) - 5);
+      endcase
+    end
+  endtask
+
+  localparam int TIE_TREE_CHOICES = 11;
+  localparam int TIE_ROUNDS = 72;
+  localparam int TIE_PULSES = 48;
+
+  function automatic int tie_trees(input int choice);
+    case (choice % TIE_TREE_CHOICES)
+      0: return 1;
+      1: return 2;
+      2: return 3;
+      3: return 4;
+      4: return 5;
+      5: return 6;
+      6: return 7;
+      7: return 9;
+      8: return 12;
+      9: return 31;
+      default: return MAX_TREES;
+    endcase
+  endfunction
+
+  task automatic tie_round(input int round);
+    int bank;
+    int index;
+    tie_setup(0, 1 + round % MODEL_CLASSES, tie_trees(round + round / MODEL_CLASSES));
+    tie_setup(1, 1 + (round + 1) % MODEL_CLASSES, tie_trees(3 * round + 5));
+    set_tree_max();
+    for (int i = 0; i < TIE_PULSES; i++) begin
+      bank  = $urandom_range(1);
+      index = ($urandom_range(3) != 0) ? tie_targets[bank] : $urandom_range(LEAF_INDICES - 1);
+      if ($urandom_range(7) == 0) begin
+        idle_cycles($urandom_range(30, 1));
+      end
+      issue_known(bank, $urandom_range(NUM_CHAN - 1), index);
+    end
+    drain();
+  endtask
+
+  task automatic check_tie_counts();
+    for (int n = 1; n <= MODEL_CLASSES; n++) begin
+      check(at_threshold[n-1] > 0, $sformatf("n %0d: no margin at the threshold", n));
+      check(below_threshold[n-1] > 0, $sformatf("n %0d: no margin one below the threshold", n));
+      if (n >= 2) begin
+        check(class0_tie[n-1] > 0, $sformatf("n %0d: s_0 never tied the best other class", n));
+      end
+    end
+    check(best_tie[2][3] > 0, "n 3: classes 1 and 2 never tied best");
+    check(best_tie[3][3] > 0, "n 4: classes 1 and 2 never tied best");
+    check(best_tie[3][5] > 0, "n 4: classes 1 and 3 never tied best");
+    check(best_tie[3][6] > 0, "n 4: classes 2 and 3 never tied best");
+    check(best_tie[3][7] > 0, "n 4: classes 1, 2 and 3 never tied best");
+    check(lower_tie[3] > 0, "n 4: no tie below the best other class");
+    for (int n = 1; n <= MODEL_CLASSES; n++) begin
+      $display("n %0d: at threshold %0d, one below %0d, s_0 tie %0d, best ties %0d %0d %0d %0d, lower ties %0d",
+               n, at_threshold[n-1], below_threshold[n-1], class0_tie[n-1], best_tie[n-1][3],
+               best_tie[n-1][5], best_tie[n-1][6], best_tie[n-1][7], lower_tie[n-1]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Extreme leaves
+  // ==========================================================================
+  // Leaf index {mode, pattern}: tree t takes the largest leaf when bit
+  // key(t) of the pattern is set and the smallest otherwise, with key
+  // t mod 4, t mod 3, t mod 2 or 0 for modes 0 to 3. The mode that matches
+  // n_b gives each model class its own sign.
+  task automatic fill_extreme_leaves(input int bank);
+    int key;
+    for (int t = 0; t < MAX_TREES; t++) begin
+      for (int i = 0; i < LEAF_INDICES; i++) begin
+        case (i / 16)
+          0: key = t % 4;
+          1: key = t % 3;
+          2: key = t % 2;
+          default: key = 0;
+        endcase
+        set_leaf(bank, t, i, ((i >> key) % 2 != 0) ? LEAF_MAX : LEAF_MIN);
+      end
+    end
+  endtask
+
+  localparam int EXTREME_ROUNDS = 30;
+
+  // Round r gives bank 0 the class count and base score signs of entry r and
+  // bank 1 those of entry 29 - r
+  task automatic extreme_entry(input int entry, output int count, output int signs);
+    if (entry < 2) begin
+      count = 1;
+      signs = entry;
+    end else if (entry < 6) begin
+      count = 2;
+      signs = entry - 2;
+    end else if (entry < 14) begin
+      count = 3;
+      signs = entry - 6;
+    end else begin
+      count = 4;
+      signs = entry - 14;
+    end
+  endtask
+
+  task automatic extreme_setup(input int bank, input int entry);
+    longint sums  [MODEL_CLASSES];
+    longint margin;
+    longint high;
+    longint low;
+    int     count;
+    int     signs;
+
+    extreme_entry(entry, count, signs);
+    write_tree_count(bank, MAX_TREES);
+    class_counts[bank] = count;
+    next_map(bank);
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      if (k < count) begin
+        base_scores[bank][k] = ((signs >> k) % 2 != 0) ? LEAF_MAX : LEAF_MIN;
+      end else begin
+        base_scores[bank][k] = ($urandom_range(1) != 0) ? LEAF_MAX : LEAF_MIN;
+      end
+    end
+    write_classes(bank);
+
+    high = longint'(SCORE_MIN);
+    low  = longint'(SCORE_MAX);
+    for (int i = 0; i < LEAF_INDICES; i++) begin
+      class_sums(bank, i, sums);
+      margin = margin_of(sums, count);
+      high   = (margin > high) ? margin : high;
+      low    = (margin < low) ? margin : low;
+    end
+    for (int c = 0; c < NUM_CHAN; c++) begin
+      case (c % 8)
+        0: write_threshold(bank, c, SCORE_MIN);
+        1: write_threshold(bank, c, SCORE_MAX);
+        2: write_threshold(bank, c, int'(high));
+        3: write_threshold(bank, c, int'(high) + 1);
+        4: write_threshold(bank, c, int'(low));
+        5: write_threshold(bank, c, int'(low) + 1);
+        6: write_threshold(bank, c, 0);
+        default: write_threshold(bank, c, random_threshold_wide());
+      endcase
+    end
+  endtask
+
+  // Every index of both banks once, in random order
+  task automatic extreme_round(input int round);
+    int order[2*LEAF_INDICES];
+    extreme_setup(0, round);
+    extreme_setup(1, EXTREME_ROUNDS - 1 - round);
+    set_tree_max();
+    for (int i = 0; i < 2 * LEAF_INDICES; i++) begin
+      order[i] = i;
+    end
+    for (int i = 2 * LEAF_INDICES - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j        = $urandom_range(i);
+      swap     = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    for (int i = 0; i < 2 * LEAF_INDICES; i++) begin
+      issue_known(order[i] / LEAF_INDICES, $urandom_range(NUM_CHAN - 1), order[i] % LEAF_INDICES);
+    end
+    drain();
+  endtask
+
+  // Largest and smallest margins at T = 64, from the tree counts of the classes
+  task automatic check_margin_range();
+    longint counts[MODEL_CLASSES];
+    longint fewest;
+    longint most;
+    longint high;
+    longint low;
+    int     share;
+    for (int n = 1; n <= MODEL_CLASSES; n++) begin
+      for (int k = 0; k < n; k++) begin
+        share     = (int'(MAX_TREES) - k + n - 1) / n;
+        counts[k] = longint'(share);
+      end
+      if (n == 1) begin
+        high = longint'(LEAF_MAX) * (counts[0] + 1);
+        low  = longint'(LEAF_MIN) * (counts[0] + 1);
+      end else begin
+        fewest = counts[1];
+        most   = counts[1];
+        for (int k = 2; k < n; k++) begin
+          fewest = (counts[k] < fewest) ? counts[k] : fewest;
+          most   = (counts[k] > most) ? counts[k] : most;
+        end
+        high = longint'(LEAF_MAX) * (counts[0] + 1) - longint'(LEAF_MIN) * (fewest + 1);
+        low  = longint'(LEAF_MIN) * (counts[0] + 1) - longint'(LEAF_MAX) * (most + 1);
+      end
+      check(margin_high[n-1] == high, $sformatf(
+            "n %0d: largest margin %0d, reachable %0d", n, margin_high[n-1], high));
+      check(margin_low[n-1] == low, $sformatf(
+            "n %0d: smallest margin %0d, reachable %0d", n, margin_low[n-1], low));
+      $display("n %0d: margins %0d to %0d", n, margin_low[n-1], margin_high[n-1]);
+    end
+  endtask
+
+  // ==========================================================================
   // Ratio log
   // ==========================================================================
   // Every logged ratio evaluation is rechecked with 64-bit integers
@@ -690,6 +1487,7 @@ module tb_cm_tree;
   int unsigned seed;
   string       test_name;
   int unsigned ratio_lines;
+  bit          ratio_nodes;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -708,20 +1506,41 @@ module tb_cm_tree;
     busy_accesses   = 0;
     edge_count      = 0;
     last_issue_edge = -1000;
+    ratio_nodes     = 1'b1;
+    issue           = '0;
+    model_access    = '0;
+    global_cfg      = '0;
+    channel_cfg     = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_seen[b] = 0;
-      tree_counts[b] = 1;
+      bank_seen[b]    = 0;
+      tree_counts[b]  = 1;
+      class_counts[b] = 1;
+      reset_map(b);
+      global_cfg.class_map[b] = CLASS_MAP_RESET;
+      for (int k = 0; k < MODEL_CLASSES; k++) begin
+        base_scores[b][k] = 0;
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         class_seen[b][c] = 0;
       end
+      for (int n = 0; n < MODEL_CLASSES; n++) begin
+        for (int k = 0; k < MODEL_CLASSES; k++) begin
+          winner_seen[b][n][k] = 0;
+        end
+      end
     end
-    issue        = '0;
-    model_access = '0;
-    global_cfg   = '0;
-    channel_cfg  = '0;
+    for (int k = 0; k < MODEL_CLASSES; k++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        map_seen[k][c] = 0;
+      end
+      tie_variants[0][k] = 0;
+      tie_variants[1][k] = 0;
+    end
     for (int c = 0; c < NUM_CHAN; c++) begin
       channel_cfg[c].enable = 1'b1;
     end
+    clear_rule_counts();
+    shuffle_maps();
 
     cm_model_reset();
     cm_model_ratio_log(ratio_log);
@@ -788,17 +1607,83 @@ module tb_cm_tree;
         check(bank_seen[0] > 0 && bank_seen[1] > 0, "a bank decided no pulse");
         check(busy_accesses > 0, "no window access was made with trees in flight");
       end
+      "multiclass_random": begin
+        fill_random(0, MAX_TREES);
+        fill_random(1, MAX_TREES);
+        load_model(0, MAX_TREES);
+        load_model(1, MAX_TREES);
+
+        // T_b = 1 at every class count, a pulse every cycle
+        multiclass_phase(1, 1, 4, 1);
+        multiclass_phase(4, 1, 2, 1);
+        multiclass_phase(3, 1, 1, 1);
+        multiclass_phase(2, 1, 3, 1);
+
+        // T_b < n_b, T_b not a multiple of n_b, and unequal T_b
+        multiclass_phase(4, 3, 3, 2);
+        multiclass_phase(3, 2, 4, 2);
+        multiclass_phase(4, 1, 2, 64);
+        multiclass_phase(3, 7, 4, 10);
+        multiclass_phase(2, 5, 3, 11);
+        multiclass_phase(4, 13, 1, 3);
+        multiclass_phase(4, 64, 3, 64);
+        multiclass_phase(2, 64, 1, 64);
+        multiclass_phase(3, 3, 4, 4);
+        multiclass_phase(2, 2, 4, 8);
+        multiclass_phase(1, 32, 3, 63);
+        while (map_next < CLASS_MAPS + 4) begin
+          multiclass_phase(random_count(), random_trees(), random_count(), random_trees());
+        end
+        check(every_class(0) && every_class(1), "not every class was decided in both banks");
+        check(every_winner(), "not every model class won at every class count in both banks");
+        check(every_map_entry(), "not every map entry decided every class");
+        check(every_map(), "not every class map was used");
+      end
+      "multiclass_ties": begin
+        fill_select_nodes(0);
+        fill_select_nodes(1);
+        fill_tie_leaves(0);
+        fill_tie_leaves(1);
+        load_model(0, MAX_TREES);
+        load_model(1, MAX_TREES);
+        for (int round = 0; round < TIE_ROUNDS; round++) begin
+          tie_round(round);
+        end
+        check(model_misses == 0, $sformatf("%0d model decisions broke the rule", model_misses));
+        check_tie_counts();
+        check(every_winner(), "not every model class won at every class count in both banks");
+      end
+      "multiclass_extreme": begin
+        fill_select_nodes(0);
+        fill_select_nodes(1);
+        fill_extreme_leaves(0);
+        fill_extreme_leaves(1);
+        load_model(0, MAX_TREES);
+        load_model(1, MAX_TREES);
+        for (int round = 0; round < EXTREME_ROUNDS; round++) begin
+          extreme_round(round);
+        end
+        check(model_misses == 0, $sformatf("%0d model decisions broke the rule", model_misses));
+        check_margin_range();
+        check(every_winner(), "not every model class won at every class count in both banks");
+      end
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
     cm_model_ratio_log("");
-    check_ratio_log(ratio_lines);
-    check(ratio_lines > 0, "no ratio node was evaluated");
+    if (ratio_nodes) begin
+      check_ratio_log(ratio_lines);
+      check(ratio_lines > 0, "no ratio node was evaluated");
+    end
     check(decisions > 0, "no decision checked");
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       $display("bank %0d decisions %0d classes %0d %0d %0d %0d", b, bank_seen[b], class_seen[b][0],
                class_seen[b][1], class_seen[b][2], class_seen[b][3]);
+      for (int n = 1; n <= MODEL_CLASSES; n++) begin
+        $display("bank %0d n %0d winners %0d %0d %0d %0d", b, n, winner_seen[b][n-1][0],
+                 winner_seen[b][n-1][1], winner_seen[b][n-1][2], winner_seen[b][n-1][3]);
+      end
     end
     $display("decisions %0d ratio evaluations %0d window accesses while busy %0d", decisions,
              ratio_lines, busy_accesses);
