@@ -883,15 +883,15 @@ module tb_cm_tree;
   // Selected-leaf models
   // ==========================================================================
   // Level d of every tree tests the sign of feature d, so a pulse picks its
-  // leaf index with the signs of features 0 to 5. Odd levels use ratio nodes
-  // with c = 0, which branch on the same sign.
-  task automatic fill_select_nodes(input int bank);
+  // leaf index with the signs of features 0 to 5. With ratio set, odd levels
+  // use ratio nodes with c = 0, which branch on the same sign.
+  task automatic fill_select_nodes(input int bank, input bit ratio);
     node_t node;
     for (int t = 0; t < MAX_TREES; t++) begin
       for (int d = 0; d < TREE_DEPTH; d++) begin
         for (int p = 0; p < (1 << d); p++) begin
           node = '0;
-          if (d % 2 == 0) begin
+          if (!ratio || d % 2 == 0) begin
             node.threshold.ratio     = 1'b0;
             node.threshold.feature_i = FEATURE_IDX_W'(d);
             node.threshold.threshold = '0;
@@ -1640,8 +1640,8 @@ module tb_cm_tree;
         check(every_map(), "not every class map was used");
       end
       "multiclass_ties": begin
-        fill_select_nodes(0);
-        fill_select_nodes(1);
+        fill_select_nodes(0, 1'b1);
+        fill_select_nodes(1, 1'b1);
         fill_tie_leaves(0);
         fill_tie_leaves(1);
         load_model(0, MAX_TREES);
@@ -1654,8 +1654,9 @@ module tb_cm_tree;
         check(every_winner(), "not every model class won at every class count in both banks");
       end
       "multiclass_extreme": begin
-        fill_select_nodes(0);
-        fill_select_nodes(1);
+        ratio_nodes = 1'b0;
+        fill_select_nodes(0, 1'b0);
+        fill_select_nodes(1, 1'b0);
         fill_extreme_leaves(0);
         fill_extreme_leaves(1);
         load_model(0, MAX_TREES);
