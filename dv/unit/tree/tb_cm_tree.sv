@@ -25,6 +25,12 @@ module tb_cm_tree;
     output int model_class
   );
   import "DPI-C" function void cm_model_ratio_log(input string path);
+  import "DPI-C" function int cm_feature_vectors(
+    input string path,
+    input int    seed,
+    input int    count,
+    input real   rate_cps
+  );
 
   localparam int unsigned NUM_CHAN = NUM_CHANNELS;
   localparam int unsigned NODES = 63;
@@ -40,6 +46,7 @@ module tb_cm_tree;
   localparam int SCORE_MAX = (1 <<< (SCORE_W - 1)) - 1;
   localparam int LEAF_INDICES = 2 * LEAF_PAIRS;
   localparam int CLASS_MAPS = 81;
+  localparam real VECTOR_RATE = 1.0e6;
 
   // Register offsets
   localparam int REG_MODEL = 'h18;
@@ -579,6 +586,9 @@ module tb_cm_tree;
                 ));
           check(decision.pulse == entry.pulse, $sformatf(
                 "pulse context changed: %h, expected %h", decision.pulse, entry.pulse));
+          if (record_file != 0) begin
+            record_decision(decision);
+          end
           bank_seen[entry.bank]++;
           class_seen[entry.bank][entry.class_id]++;
           winner_seen[entry.bank][entry.classes-1][entry.model_class]++;
@@ -1450,6 +1460,150 @@ module tb_cm_tree;
   endtask
 
   // ==========================================================================
+  // Trained model and recorded decisions
+  // ==========================================================================
+  localparam int WINDOW_BASE = 'h8000;
+  localparam int WINDOW_TREE = 'h200;
+  localparam int WINDOW_LEAVES = 'h100;
+
+  int loaded_trees[NUM_BANKS];
+
+  // One write of a model file, to the ports and the model
+  task automatic apply_write(input int addr, input logic [APB_DATA_W-1:0] data, inout int bank);
+    int offset;
+    int tree;
+    int word;
+    int channel;
+    if (addr >= WINDOW_BASE) begin
+      offset = addr - WINDOW_BASE;
+      tree   = offset / WINDOW_TREE;
+      offset = offset % WINDOW_TREE;
+      word   = (offset < WINDOW_LEAVES) ? offset / 4 : LEAF_WORD + (offset - WINDOW_LEAVES) / 4;
+      if (word < LEAF_WORD) begin
+        node_image[bank][tree][word] = data[NODE_W-1:0];
+      end else begin
+        leaf_image[bank][tree][word-LEAF_WORD] = data;
+      end
+      model_write(bank, tree, word, data);
+      loaded_trees[bank] = (tree + 1 > loaded_trees[bank]) ? tree + 1 : loaded_trees[bank];
+      return;
+    end
+    channel = (addr - REG_CHANNEL) / CHANNEL_STRIDE;
+    case (addr)
+      REG_BANK_SEL: begin
+        bank = int'(data[0]);
+        register_write(REG_BANK_SEL, bank);
+      end
+      REG_TREE_MAX: begin
+        global_cfg.tree_max = TREE_COUNT_W'(data);
+        register_write(REG_TREE_MAX, data);
+      end
+      REG_MODEL: write_tree_count(bank, int'(data[TREE_COUNT_W-1:0]));
+      REG_CLASSES: begin
+        class_counts[bank] = int'(data[2:0]);
+        for (int k = 0; k < MODEL_CLASSES; k++) begin
+          class_maps[bank][k] = int'(data[8+2*k+:2]);
+        end
+        write_classes(bank);
+      end
+      REG_BASE_SCORE, REG_BASE_SCORE_1, REG_BASE_SCORE_1 + 4, REG_BASE_SCORE_1 + 8: begin
+        base_scores[bank][(addr == REG_BASE_SCORE) ? 0 : (addr - REG_BASE_SCORE_1) / 4 + 1] =
+            int'($signed(data[BASE_SCORE_W-1:0]));
+        write_classes(bank);
+      end
+      default: begin
+        if (addr >= REG_CHANNEL && channel < int'(NUM_CHAN) &&
+            addr == REG_CHANNEL + CHANNEL_STRIDE * channel + CH_SCORE_THRESHOLD) begin
+          write_threshold(bank, channel, int'($signed(data[SCORE_W-1:0])));
+        end else begin
+          check(1'b0, $sformatf("model file writes %08h to register %04h", data, addr));
+        end
+      end
+    endcase
+  endtask
+
+  // Model file of "ADDR DATA" lines in hexadecimal, # comments
+  task automatic load_model_file(input string path);
+    int                    file;
+    string                 text;
+    int                    addr;
+    logic [APB_DATA_W-1:0] data;
+    int                    bank;
+    int                    writes;
+    bank   = 0;
+    writes = 0;
+    loaded_trees[0] = 0;
+    loaded_trees[1] = 0;
+    file = $fopen(path, "r");
+    check(file != 0, $sformatf("model file %s not found", path));
+    if (file == 0) begin
+      return;
+    end
+    while ($fgets(
+        text, file
+    ) > 0) begin
+      for (int i = 0; i < text.len(); i++) begin
+        if (text[i] == "#") begin
+          text = text.substr(0, i - 1);
+          break;
+        end
+      end
+      if ($sscanf(text, "%h %h", addr, data) == 2) begin
+        apply_write(addr, data, bank);
+        writes++;
+      end
+    end
+    $fclose(file);
+    check(writes > 0, $sformatf("no write in model file %s", path));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (loaded_trees[b] > 0) begin
+        read_back(b, loaded_trees[b], 1'b0);
+      end
+    end
+  endtask
+
+  int record_file;
+
+  // Channel, class, margin, features 0 to 7 and the winning model class
+  task automatic record_decision(input decision_t seen);
+    $fwrite(record_file, "%0d %0d %0d", seen.pulse.channel, seen.class_id, seen.score);
+    for (int f = 0; f < NUM_FEATURES; f++) begin
+      $fwrite(record_file, " %0d", seen.pulse.features[f]);
+    end
+    $fwrite(record_file, " %0d\n", seen.model_class);
+  endtask
+
+  // Pulses of the vector file back to back on bank 0, spread over the channels
+  task automatic vector_pulses(input string path, output int unsigned count);
+    int     file;
+    string  text;
+    int     values [NUM_FEATURES];
+    pulse_t pulse;
+    count = 0;
+    file  = $fopen(path, "r");
+    check(file != 0, $sformatf("vector file %s not found", path));
+    if (file == 0) begin
+      return;
+    end
+    while ($fgets(
+        text, file
+    ) > 0) begin
+      if ($sscanf(text, "%d %d %d %d %d %d %d %d", values[0], values[1], values[2], values[3],
+                  values[4], values[5], values[6], values[7]) != NUM_FEATURES) begin
+        check(1'b0, $sformatf("vector line not understood: %s", text));
+        continue;
+      end
+      pulse = random_pulse(count % NUM_CHAN);
+      for (int f = 0; f < NUM_FEATURES; f++) begin
+        pulse.features[f] = FEATURE_W'(values[f]);
+      end
+      issue_pulse(pulse, 0);
+      count++;
+    end
+    $fclose(file);
+  endtask
+
+  // ==========================================================================
   // Ratio log
   // ==========================================================================
   // Every logged ratio evaluation is rechecked with 64-bit integers
@@ -1507,6 +1661,7 @@ module tb_cm_tree;
     edge_count      = 0;
     last_issue_edge = -1000;
     ratio_nodes     = 1'b1;
+    record_file     = 0;
     issue           = '0;
     model_access    = '0;
     global_cfg      = '0;
@@ -1667,6 +1822,39 @@ module tb_cm_tree;
         check(model_misses == 0, $sformatf("%0d model decisions broke the rule", model_misses));
         check_margin_range();
         check(every_winner(), "not every model class won at every class count in both banks");
+      end
+      "multiclass_float": begin
+        string       model_path;
+        int          events;
+        int unsigned issued;
+        if (!$value$plusargs("model=%s", model_path)) begin
+          model_path = "dv/tests/cases/model_multiclass.apb";
+        end
+        if (!$value$plusargs("events=%d", events)) begin
+          events = 50000;
+        end
+
+        // The vector writer resets the model, so the model is set up after it
+        ratio_nodes = 1'b0;
+        cm_model_ratio_log("");
+        check(cm_feature_vectors({out_dir, "/vectors.txt"}, int'(seed), events, VECTOR_RATE) ==
+              events, $sformatf("fewer than %0d feature vectors written", events));
+        register_write(REG_TREE_MAX, MAX_TREES);
+        load_model_file(model_path);
+        check(loaded_trees[0] == tree_counts[0], $sformatf(
+              "model file loads %0d trees for T = %0d", loaded_trees[0], tree_counts[0]));
+        scramble_bank(1);
+        set_tree_max();
+
+        record_file = $fopen({out_dir, "/records.log"}, "w");
+        check(record_file != 0, "records file not opened");
+        vector_pulses({out_dir, "/vectors.txt"}, issued);
+        drain();
+        $fclose(record_file);
+        record_file = 0;
+        check(issued == events, $sformatf("%0d of %0d vectors issued", issued, events));
+        check(decisions == issued, $sformatf("%0d decisions for %0d pulses", decisions, issued));
+        $display("model %s: T %0d n %0d", model_path, tree_counts[0], class_counts[0]);
       end
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
