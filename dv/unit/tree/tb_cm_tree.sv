@@ -657,32 +657,49 @@ module tb_cm_tree;
     return (banks == 2) ? 1 : 0;
   endfunction
 
-  // Back-to-back pulses, each on a channel other than the one before
-  task automatic back_to_back(input int count, input int banks);
+  // Each call site of a task that waits for the clock is a copy of it in
+  // the Verilator model, so every phase draws its pulses through one call
+  // of traffic in a loop to keep the build short
+  localparam int BACK_TO_BACK = 0;
+  localparam int RANDOM_GAPS = 1;
+  localparam int ALTERNATE = 2;
+  localparam int STEPS = 4;
+
+  typedef int steps_t[STEPS];
+
+  // Back-to-back pulses, each on a channel other than the one before, pulses
+  // after random gaps, or back-to-back pulses whose bank changes at every pulse
+  task automatic traffic(input int pattern, input int count, input int banks);
     int channel;
-    channel = $urandom_range(NUM_CHAN - 1);
-    for (int i = 0; i < count; i++) begin
-      channel = (channel + 1 + $urandom_range(NUM_CHAN - 2)) % NUM_CHAN;
-      issue_pulse(random_pulse(channel), pick_bank(banks));
-    end
-  endtask
-
-  task automatic random_gaps(input int count, input int banks);
-    for (int i = 0; i < count; i++) begin
-      if ($urandom_range(2) != 0) begin
-        idle_cycles($urandom_range(40, 1));
-      end
-      issue_pulse(random_pulse($urandom_range(NUM_CHAN - 1)), pick_bank(banks));
-    end
-  endtask
-
-  // Back-to-back pulses whose bank changes at every pulse
-  task automatic alternate(input int count);
     int bank;
-    bank = $urandom_range(1);
+    channel = $urandom_range(NUM_CHAN - 1);
+    bank    = $urandom_range(1);
     for (int i = 0; i < count; i++) begin
-      bank = 1 - bank;
-      issue_pulse(random_pulse($urandom_range(NUM_CHAN - 1)), bank);
+      case (pattern)
+        BACK_TO_BACK: begin
+          channel = (channel + 1 + $urandom_range(NUM_CHAN - 2)) % NUM_CHAN;
+          bank    = pick_bank(banks);
+        end
+        RANDOM_GAPS: begin
+          if ($urandom_range(2) != 0) begin
+            idle_cycles($urandom_range(40, 1));
+          end
+          channel = $urandom_range(NUM_CHAN - 1);
+          bank    = pick_bank(banks);
+        end
+        default: begin
+          bank    = 1 - bank;
+          channel = $urandom_range(NUM_CHAN - 1);
+        end
+      endcase
+      issue_pulse(random_pulse(channel), bank);
+    end
+  endtask
+
+  // Traffic steps of a phase in order, a count of 0 skipping its step
+  task automatic run_steps(input steps_t patterns, input steps_t counts, input steps_t banks);
+    for (int step = 0; step < STEPS; step++) begin
+      traffic(patterns[step], counts[step], banks[step]);
     end
   endtask
 
@@ -694,9 +711,9 @@ module tb_cm_tree;
     int pulses;
     configure(trees, random_base(), 1'b1);
     pulses = pulses_for(trees);
-    back_to_back(pulses, 1);
-    random_gaps(pulses, 1);
-    back_to_back(pulses / 2, 1);
+    run_steps('{BACK_TO_BACK, RANDOM_GAPS, BACK_TO_BACK, BACK_TO_BACK}, '{pulses, pulses,
+                                                                          pulses / 2, 0},
+              '{1, 1, 1, 1});
     drain();
   endtask
 
@@ -710,10 +727,8 @@ module tb_cm_tree;
     configure_bank(1, trees_1, base + 1 + $urandom_range(500), 1'b1);
     set_tree_max();
     pulses = pulses_for((trees_0 + trees_1 + 1) / 2);
-    back_to_back(pulses, 3);
-    random_gaps(pulses, 3);
-    alternate(pulses);
-    back_to_back(pulses / 2, 3);
+    run_steps('{BACK_TO_BACK, RANDOM_GAPS, ALTERNATE, BACK_TO_BACK}, '{pulses, pulses, pulses,
+                                                                       pulses / 2}, '{3, 3, 3, 3});
     drain();
   endtask
 
@@ -807,9 +822,10 @@ module tb_cm_tree;
     read_back(running, MAX_TREES, 1'b0);
 
     // The new bank alone, then both
-    back_to_back(pulses_for(trees), 1 << standby);
-    random_gaps(pulses_for(trees) / 2, 3);
-    alternate(40);
+    run_steps('{BACK_TO_BACK, RANDOM_GAPS, ALTERNATE, BACK_TO_BACK}, '{pulses_for(trees),
+                                                                       pulses_for(trees) / 2, 40,
+                                                                       0}, '{1 << standby, 3, 3, 3}
+              );
     drain();
   endtask
 
@@ -874,10 +890,9 @@ module tb_cm_tree;
     random_classes(1, count_1, trees_1);
     set_tree_max();
     pulses = pulses_for((trees_0 + trees_1 + 1) / 2) / 2;
-    back_to_back(pulses, 3);
-    random_gaps(pulses / 2, 3);
-    alternate(pulses / 2);
-    back_to_back(pulses / 2, 3);
+    run_steps('{BACK_TO_BACK, RANDOM_GAPS, ALTERNATE, BACK_TO_BACK}, '{pulses, pulses / 2,
+                                                                       pulses / 2, pulses / 2},
+              '{3, 3, 3, 3});
     drain();
   endtask
 
@@ -1711,83 +1726,90 @@ module tb_cm_tree;
     repeat (4) @(posedge clk);
     check(!decision.valid && !busy, "decision or busy out of reset");
 
+    // Trees of both banks, loaded once through the window
+    case (test_name)
+      "random", "bank_random", "bank_standby", "multiclass_random": begin
+        fill_random(0, MAX_TREES);
+        fill_random(1, MAX_TREES);
+      end
+      "multiclass_ties": begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          fill_select_nodes(b, 1'b1);
+          fill_tie_leaves(b);
+        end
+      end
+      "multiclass_extreme": begin
+        ratio_nodes = 1'b0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          fill_select_nodes(b, 1'b0);
+          fill_extreme_leaves(b);
+        end
+      end
+      default: ;
+    endcase
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (test_name != "ratio_extreme" && test_name != "multiclass_float" &&
+          (b == 0 || test_name != "random")) begin
+        load_model(b, MAX_TREES);
+      end
+    end
+
     case (test_name)
       "random": begin
-        fill_random(0, MAX_TREES);
-        load_model(0, MAX_TREES);
-        random_phase(1);
-        random_phase(2);
-        random_phase(4);
-        random_phase(32);
-        random_phase(64);
+        static int trees[5] = '{1, 2, 4, 32, 64};
+        foreach (trees[i]) begin
+          random_phase(trees[i]);
+        end
         check(every_class(0), "not every class was decided");
       end
       "ratio_extreme": begin
-        extreme_case(FEATURE_MIN, 15, 1, 1);
-        extreme_case(FEATURE_MAX, 15, FEATURE_MIN, 4095);
-        extreme_case(FEATURE_MIN, 15, FEATURE_MIN, 4095);
-        extreme_case(FEATURE_MAX, 15, FEATURE_MAX, 4095);
-        extreme_case(FEATURE_MIN, 0, FEATURE_MAX, 0);
+        static int fi      [5] = '{FEATURE_MIN, FEATURE_MAX, FEATURE_MIN, FEATURE_MAX, FEATURE_MIN};
+        static int shift   [5] = '{15, 15, 15, 15, 0};
+        static int fj      [5] = '{1, FEATURE_MIN, FEATURE_MIN, FEATURE_MAX, FEATURE_MAX};
+        static int constant[5] = '{1, 4095, 4095, 4095, 0};
+        foreach (fi[i]) begin
+          extreme_case(fi[i], shift[i], fj[i], constant[i]);
+        end
       end
       "bank_random": begin
+        static int trees_0[7] = '{1, 64, 1, 3, 2, 32, 5};
+        static int trees_1[7] = '{64, 1, 2, 1, 32, 31, 17};
         int trees;
-        fill_random(0, MAX_TREES);
-        fill_random(1, MAX_TREES);
-        load_model(0, MAX_TREES);
-        load_model(1, MAX_TREES);
-        bank_phase(1, 64);
-        bank_phase(64, 1);
-        bank_phase(1, 2);
-        bank_phase(3, 1);
-        bank_phase(2, 32);
-        bank_phase(32, 31);
-        bank_phase(5, 17);
-        for (int i = 0; i < 3; i++) begin
-          trees = $urandom_range(MAX_TREES, 1);
-          bank_phase(trees, other_count(trees));
+        for (int i = 0; i < 10; i++) begin
+          if (i < 7) begin
+            bank_phase(trees_0[i], trees_1[i]);
+          end else begin
+            trees = $urandom_range(MAX_TREES, 1);
+            bank_phase(trees, other_count(trees));
+          end
         end
         check(every_class(0) && every_class(1), "not every class was decided in both banks");
       end
       "bank_standby": begin
-        fill_random(0, MAX_TREES);
-        fill_random(1, MAX_TREES);
-        load_model(0, MAX_TREES);
-        load_model(1, MAX_TREES);
+        static int running[3] = '{0, 1, 0};
         configure_bank(0, $urandom_range(MAX_TREES, 1), random_base(), 1'b1);
         configure_bank(1, other_count(tree_counts[0]), random_base(), 1'b1);
         global_cfg.tree_max = TREE_COUNT_W'(MAX_TREES);
-        standby_round(0);
-        standby_round(1);
-        standby_round(0);
+        foreach (running[i]) begin
+          standby_round(running[i]);
+        end
         check(bank_seen[0] > 0 && bank_seen[1] > 0, "a bank decided no pulse");
         check(busy_accesses > 0, "no window access was made with trees in flight");
       end
       "multiclass_random": begin
-        fill_random(0, MAX_TREES);
-        fill_random(1, MAX_TREES);
-        load_model(0, MAX_TREES);
-        load_model(1, MAX_TREES);
-
-        // T_b = 1 at every class count, a pulse every cycle
-        multiclass_phase(1, 1, 4, 1);
-        multiclass_phase(4, 1, 2, 1);
-        multiclass_phase(3, 1, 1, 1);
-        multiclass_phase(2, 1, 3, 1);
-
-        // T_b < n_b, T_b not a multiple of n_b, and unequal T_b
-        multiclass_phase(4, 3, 3, 2);
-        multiclass_phase(3, 2, 4, 2);
-        multiclass_phase(4, 1, 2, 64);
-        multiclass_phase(3, 7, 4, 10);
-        multiclass_phase(2, 5, 3, 11);
-        multiclass_phase(4, 13, 1, 3);
-        multiclass_phase(4, 64, 3, 64);
-        multiclass_phase(2, 64, 1, 64);
-        multiclass_phase(3, 3, 4, 4);
-        multiclass_phase(2, 2, 4, 8);
-        multiclass_phase(1, 32, 3, 63);
-        while (map_next < CLASS_MAPS + 4) begin
-          multiclass_phase(random_count(), random_trees(), random_count(), random_trees());
+        // T_b = 1 at every class count (a pulse every cycle), T_b < n_b,
+        // T_b not a multiple of n_b, and unequal T_b, then random phases
+        // until every class map has been used
+        static int count_0[15] = '{1, 4, 3, 2, 4, 3, 4, 3, 2, 4, 4, 2, 3, 2, 1};
+        static int trees_0[15] = '{1, 1, 1, 1, 3, 2, 1, 7, 5, 13, 64, 64, 3, 2, 32};
+        static int count_1[15] = '{4, 2, 1, 3, 3, 4, 2, 4, 3, 1, 3, 1, 4, 4, 3};
+        static int trees_1[15] = '{1, 1, 1, 1, 2, 2, 64, 10, 11, 3, 64, 64, 4, 8, 63};
+        for (int i = 0; i < 15 || map_next < CLASS_MAPS + 4; i++) begin
+          if (i < 15) begin
+            multiclass_phase(count_0[i], trees_0[i], count_1[i], trees_1[i]);
+          end else begin
+            multiclass_phase(random_count(), random_trees(), random_count(), random_trees());
+          end
         end
         check(every_class(0) && every_class(1), "not every class was decided in both banks");
         check(every_winner(), "not every model class won at every class count in both banks");
@@ -1795,12 +1817,6 @@ module tb_cm_tree;
         check(every_map(), "not every class map was used");
       end
       "multiclass_ties": begin
-        fill_select_nodes(0, 1'b1);
-        fill_select_nodes(1, 1'b1);
-        fill_tie_leaves(0);
-        fill_tie_leaves(1);
-        load_model(0, MAX_TREES);
-        load_model(1, MAX_TREES);
         for (int round = 0; round < TIE_ROUNDS; round++) begin
           tie_round(round);
         end
@@ -1809,13 +1825,6 @@ module tb_cm_tree;
         check(every_winner(), "not every model class won at every class count in both banks");
       end
       "multiclass_extreme": begin
-        ratio_nodes = 1'b0;
-        fill_select_nodes(0, 1'b0);
-        fill_select_nodes(1, 1'b0);
-        fill_extreme_leaves(0);
-        fill_extreme_leaves(1);
-        load_model(0, MAX_TREES);
-        load_model(1, MAX_TREES);
         for (int round = 0; round < EXTREME_ROUNDS; round++) begin
           extreme_round(round);
         end
