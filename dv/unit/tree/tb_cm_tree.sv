@@ -1580,12 +1580,22 @@ module tb_cm_tree;
   int record_file;
 
   // Channel, class, margin, features 0 to 7 and the winning model class
+  // Every field is copied to an int before it is printed, because Verilator
+  // printed wrong values for fields of the struct argument
   task automatic record_decision(input decision_t seen);
-    $fwrite(record_file, "%0d %0d %0d", seen.pulse.channel, seen.class_id, seen.score);
+    int values[NUM_FEATURES+4];
+    values[0] = int'(seen.pulse.channel);
+    values[1] = int'(seen.class_id);
+    values[2] = int'(seen.score);
     for (int f = 0; f < NUM_FEATURES; f++) begin
-      $fwrite(record_file, " %0d", seen.pulse.features[f]);
+      values[3+f] = int'(seen.pulse.features[f]);
     end
-    $fwrite(record_file, " %0d\n", seen.model_class);
+    values[NUM_FEATURES+3] = int'(seen.model_class);
+    $fwrite(record_file, "%0d", values[0]);
+    for (int i = 1; i < NUM_FEATURES + 4; i++) begin
+      $fwrite(record_file, " %0d", values[i]);
+    end
+    $fwrite(record_file, "\n");
   endtask
 
   // Pulses of the vector file back to back on bank 0, spread over the channels
