@@ -1020,6 +1020,8 @@ module tb_cm_tree;
   int unsigned class0_tie     [MODEL_CLASSES];
   int unsigned best_tie       [MODEL_CLASSES][8];
   int unsigned lower_tie      [MODEL_CLASSES];
+  int unsigned class0_test    [MODEL_CLASSES][MODEL_CLASSES][2];
+  int unsigned pair_order     [MODEL_CLASSES][MODEL_CLASSES][3];
   int unsigned model_misses;
   longint      margin_high    [MODEL_CLASSES];
   longint      margin_low     [MODEL_CLASSES];
@@ -1036,6 +1038,10 @@ module tb_cm_tree;
       for (int mask = 0; mask < 8; mask++) begin
         best_tie[n][mask] = 0;
       end
+      for (int k = 0; k < MODEL_CLASSES; k++) begin
+        class0_test[n][k] = '{0, 0};
+        pair_order[n][k]  = '{0, 0, 0};
+      end
     end
   endtask
 
@@ -1050,8 +1056,17 @@ module tb_cm_tree;
     if (margin == threshold - 1) begin
       below_threshold[count-1]++;
     end
-    if (count < 2) begin
+    // Class 0 tests s_0 - s_k >= threshold, and the other classes compare
+    // in pairs
+    if (count == 1) begin
+      class0_test[0][0][sums[0] >= threshold]++;
       return;
+    end
+    for (int k = 1; k < count; k++) begin
+      class0_test[count-1][k][sums[0] - sums[k] >= threshold]++;
+      for (int j = 1; j < k; j++) begin
+        pair_order[j][k][(sums[j] > sums[k]) ? 0 : (sums[j] == sums[k]) ? 1 : 2]++;
+      end
     end
     best = best_other(sums, count);
     if (sums[0] == best) begin
@@ -1325,6 +1340,18 @@ module tb_cm_tree;
     check(best_tie[3][6] > 0, "n 4: classes 2 and 3 never tied best");
     check(best_tie[3][7] > 0, "n 4: classes 1, 2 and 3 never tied best");
     check(lower_tie[3] > 0, "n 4: no tie below the best other class");
+    for (int n = 1; n <= MODEL_CLASSES; n++) begin
+      for (int k = (n == 1) ? 0 : 1; k < n; k++) begin
+        check(class0_test[n-1][k][0] > 0 && class0_test[n-1][k][1] > 0, $sformatf(
+              "n %0d: the test of class 0 against class %0d did not take both outcomes", n, k));
+      end
+    end
+    for (int k = 2; k < MODEL_CLASSES; k++) begin
+      for (int j = 1; j < k; j++) begin
+        check(pair_order[j][k][0] > 0 && pair_order[j][k][1] > 0 && pair_order[j][k][2] > 0,
+              $sformatf("classes %0d and %0d did not compare greater, equal and less", j, k));
+      end
+    end
     for (int n = 1; n <= MODEL_CLASSES; n++) begin
       $display("n %0d: at threshold %0d, one below %0d, s_0 tie %0d, best ties %0d %0d %0d %0d, lower ties %0d",
                n, at_threshold[n-1], below_threshold[n-1], class0_tie[n-1], best_tie[n-1][3],
