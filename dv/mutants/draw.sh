@@ -4,7 +4,8 @@
 # ============================================================================
 # Prints FILE:LINE KIND for every drawn line. The same seed gives the same lines
 # for the same tree. The second argument picks the set: release (the thirty
-# lines of every unit) or bank (the bank logic of the second model bank).
+# lines of every unit), bank (the bank logic of the second model bank) or
+# multiclass (the logic of multi-class models).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=${1:-77031}
@@ -29,6 +30,16 @@ if [ "$set_name" = bank ]; then
   both rtl/cm_regs_bank.sv
   both --match bank rtl/cm_arb.sv rtl/cm_fab.sv
   both --match bank rtl/cm_tree.sv rtl/cm_tree_level.sv
+  exit 0
+fi
+
+# Multi-class logic: the lines of the tree engine that name a class or a
+# score, the class registers of a bank, and the record field of the winner
+if [ "$set_name" = multiclass ]; then
+  both --match class rtl/cm_tree.sv
+  both --match score rtl/cm_tree.sv
+  both --match class rtl/cm_regs_bank.sv
+  draw data 1 --match model_class rtl/cm_dma_format.sv rtl/cm_fab_stage.sv
   exit 0
 fi
 
