@@ -300,6 +300,7 @@ module cm_regs_checker
   // with no swap armed at the writing edge
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_page
     page_t page;
+    page_t page_q;
     logic  page_writable_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,10 +311,14 @@ module cm_regs_checker
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      page_q <= page;
+    end
+
     assign page = {tree_count[b], base_score[b], class_count[b], class_map[b]};
 
     assert_page_write_standby :
-    assert property ($changed(page) |-> page_writable_q);
+    assert property (page != page_q |-> page_writable_q);
   end
 
 endmodule
