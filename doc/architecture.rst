@@ -308,12 +308,37 @@ Item                          Taken at             Source
 ============================  ===================  ==============================
 node word                     stage b, each level  node RAM of the bank
 leaf pair                     leaf sum             leaf-pair RAM of the bank
-starting score                leaf sum, first      regs_tree_global_i.base_score
-                              tree                 [bank], signed
+starting scores               leaf sum, first      regs_tree_global_i.base_score
+                              tree                 [bank][k], signed
+model class count             leaf sum, decision   regs_tree_global_i.class_last
+                                                   [bank], n_b - 1
+class map                     class decision       regs_tree_global_i.class_map
+                                                   [bank]
 score threshold               class decision       regs_tree_channel_i[channel]
                                                    .score_threshold[bank], signed
 record bank                   decision register    decision_t.bank
 ============================  ===================  ==============================
+
+The leaf sum holds four 24-bit scores, one per model class, with one adder.
+The first tree of a pulse loads every score from its bank's base scores and
+adds its leaf to class 0. A 2-bit counter at the leaf sum gives each later
+tree the class after the one before, wrapping after class_last, so a tree's
+class is t mod n_b without a divider and without a field in the levels. The
+adder's operand is picked by that counter through a 4:1 multiplexer, and its
+sum is written to the tree's class only, so the late sum passes one
+multiplexer before the register.
+
+The class decision sits in the same stage as the released one-score compare.
+Model class 0 wins exactly when s_0 - s_k - thr >= 0 for every active class k
+(for n_b = 1 the test is s_0 - thr >= 0), and each test is a 3:2 row and the
+sign of a 26-bit sum. These run beside the differences s_0 - s_k and the three
+compares of s_1 to s_3 that pick the best other class. The best class then
+selects the margin m from the differences and, when class 0 loses, names the
+winner, which the bank's class map turns into the decision class after the
+saturated and pile-up rules. Each stage holds one carry chain, and the
+decision path is the record read, the threshold multiplexer, the 26-bit sign
+and the map. The decision register carries the winner in
+decision_t.model_class and m in decision_t.score.
 
 A model window word h below 63 maps to level floor(log2(h + 1)) and path
 h + 1 - 2^level, and words 64 to 95 are the leaf pairs. An access reaches only

@@ -361,7 +361,63 @@ Specification carries each fix (section 17).
      - bank_access_rules (the refusal with each bank holding the larger
        T_b)
 
-6 Consequence of the requirements
+6 Review of multi-class boosting
+================================
+
+The plan of multi-class models was reviewed before its design work, by
+working ordinary multi-class decisions, limits, mode changes and the budgets
+through the plan and the released specification. The bank boundary at a swap
+between banks of different class counts and tree counts, the hand-over of the
+scores between back-to-back pulses at T_b = 1, T_b below n_b, ties, the score
+and margin ranges (65 x 2^15 < 2^22, |m| < 2^23) and the drain with the new
+bank registers held. The faults below were shown with a case, and the
+Comrie-PSD Interface Specification carries each fix (sections 8.1 and 17).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - Any pulse, in every mode. An added decision stage held two 24-bit
+       carry chains in series, the compare that finds the best other class
+       and then the compare of m with the threshold, plus the select, map
+       and priority, about 2.3 ns against 1.69 ns with the 10% margin.
+     - high
+     - One carry chain per stage. Class 0 wins exactly when
+       s_0 - s_k - thr >= 0 for every other class, each test a 3:2 row and a
+       26-bit sign made beside the differences and the pairwise compares,
+       then a select, the map and the priority. It fits the released
+       decision stage, so P_e and L_min are unchanged.
+     - make synth (worst setup and the decision path of cm_tree),
+       all_channels_lmin at T = 1, 32 and 64 with L_min - 1 refused
+   * - 28
+     - Recount of the cm_tree budget. The model class carried from issue
+       through some 25 stages, the per-bank base scores and maps and the
+       record context of an added stage were left out, so the plan's 1,000
+       cells were 1,500 to 1,750, under 3% short of the 20,000 target.
+     - low
+     - The model class comes from a 2-bit wrap counter at the leaf sum, the
+       maps and base scores stay in cm_regs, and the decision adds no stage.
+     - make synth (cm_tree cells)
+   * - 29
+     - A one-score bank was said to behave exactly as before, but a gamma
+       decision makes model class 1 the winner, so the new record and header
+       field reads 1 where the released bits were 0. An added decision stage
+       would also have raised L_min at T = 64 by one and refused the
+       released L_min.
+     - low
+     - A one-score bank decides as before, and its records differ only in
+       the model-class field, which carries the winner in every mode. P_e is
+       unchanged for every model.
+     - every ring and record test, with the field expected from the model
+       (byte-for-byte ring checks), and the L_min tests above
+
+7 Consequence of the requirements
 =================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
