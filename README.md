@@ -33,7 +33,7 @@ AXI4 master. The target process is ASAP7.
         |  one tree per cycle               |
         v                                   |
      cm_tree  6 levels x 4 stages, node and leaf RAMs of two model banks,
-        |     37-bit ratio compare, leaf sum, class
+        |     37-bit ratio compare, four class scores, margin, class map
         |  decision record                  |
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
         |                at trigger + L     |
@@ -78,6 +78,13 @@ AXI4 master. The target process is ASAP7.
   every pulse triggered from the swap edge on to the new bank, with the old
   bank draining for L cycles. Each record and waveform header carries its
   bank, and the histogram bins the records of one bank.
+- Multi-class models. A bank can hold a softmax model of one to four model
+  classes, with a base score per class and a class map that gives each model
+  class the neutron, gamma or pile-up strobe. Class 0 wins when its margin
+  over the best other class reaches the channel's threshold. Records and
+  waveform headers carry the winning model class, and the record's score and
+  the histogram's score axis carry the margin. A one-class bank decides as
+  the released one-score model, with the same L_min.
 
 The ports, registers, record and entry formats and every timing rule are
 given in the Comrie-PSD Interface Specification. The units are described in
