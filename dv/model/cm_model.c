@@ -1691,6 +1691,14 @@ int cm_model_hist_race(int bin, int *fewer, int *more) {
   return *fewer + *more;
 }
 
+void cm_model_hist_preset(int bin, uint32_t count) {
+  if (bin < 0 || bin >= CMM_HIST_BINS) {
+    return;
+  }
+  route(model.edge);
+  model.hist[bin] = count & 0xFFFFFFu;
+}
+
 uint32_t cm_model_counter(int ch, int which) {
   const cmm_channel_t *chan;
 

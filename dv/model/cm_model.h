@@ -84,6 +84,11 @@ uint32_t cm_model_hist_bin(int bin);
 // can hold up to *fewer hits less, or *more hits more, than the model's.
 int cm_model_hist_race(int bin, int *fewer, int *more);
 
+// Sets one bin to the low 24 bits of count, after the records decided so far
+// have been binned. A test that presets the same word in the block's bin RAM
+// reaches saturation without 2^24 hits.
+void cm_model_hist_preset(int bin, uint32_t count);
+
 // Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
 // 3 underruns, 4 pulses whose CFD crossing sample is at or before the trigger
 // sample, 5 pulses whose crossing sample is after it.

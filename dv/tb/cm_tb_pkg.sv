@@ -43,6 +43,7 @@ package cm_tb_pkg;
   import "DPI-C" function int cm_model_last_disarm(output longint edge_k);
   import "DPI-C" function longint cm_model_trigger_edge(input int ch);
   import "DPI-C" function int cm_model_hist_race(input int bin, output int fewer, output int more);
+  import "DPI-C" function void cm_model_hist_preset(input int bin, input int unsigned count);
   import "DPI-C" function void cm_model_ratio_log(input string path);
 
   // ==========================================================================
