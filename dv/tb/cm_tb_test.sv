@@ -1305,6 +1305,7 @@ module cm_tb_test
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
   `include "cm_tb_test_bank.svh"
+  `include "cm_tb_test_hist.svh"
 
   // ==========================================================================
   // Selection
@@ -1318,6 +1319,7 @@ module cm_tb_test
     GROUP_CAPTURE,
     GROUP_SWAP,
     GROUP_BANK,
+    GROUP_HIST,
     GROUP_NONE
   } group_e;
 
@@ -1348,6 +1350,8 @@ module cm_tb_test
       return GROUP_SWAP;
       "bank_access_rules":
       return GROUP_BANK;
+      "hist_saturation":
+      return GROUP_HIST;
       default: return GROUP_NONE;
     endcase
   endfunction
@@ -1467,6 +1471,15 @@ module cm_tb_test
     wait (run_group == GROUP_BANK);
     case (run_name)
       "bank_access_rules": bank_access_rules();
+      default: ;
+    endcase
+    run_done = 1'b1;
+  end
+
+  initial begin : p_hist
+    wait (run_group == GROUP_HIST);
+    case (run_name)
+      "hist_saturation": hist_saturation();
       default: ;
     endcase
     run_done = 1'b1;

@@ -226,7 +226,7 @@ corruption or hang.
 - The CI run takes longer than its aim of half an hour (43.6 minutes before
   the second model bank). The top-level testbench takes over ten minutes to
   compile on a loaded machine, once for the tests, once for coverage and once
-  for each of the fifteen top-level mutants. Its tests run in five groups,
+  for each of the sixteen top-level mutants. Its tests run in six groups,
   each a process of its own, because one process for all of them doubled the
   compile time.
 - An APB access to the model window waits for the tree engine's answer with
