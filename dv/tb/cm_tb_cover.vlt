@@ -23,11 +23,6 @@ coverage_off -file "dv/*"
 // Each exclusion names its lines, and a holds line gives the text of the
 // first one, so the coverage report fails once an edit has moved it.
 
-// A bin saturates only after 2^24 - 1 hits, more records than any test of
-// the list produces.
-// holds: assign count_next
-coverage_off -file "*rtl/cm_hist.sv" -lines 208
-
 // The trigger state register is reset to START and loaded only with the
 // case's own next state, one of the five states, so the default arm for the
 // three unused 3-bit codes cannot be reached.
