@@ -1306,6 +1306,7 @@ module cm_tb_test
   `include "cm_tb_test_swap.svh"
   `include "cm_tb_test_bank.svh"
   `include "cm_tb_test_multiclass.svh"
+  `include "cm_tb_test_hist.svh"
 
   // ==========================================================================
   // Selection
@@ -1362,6 +1363,7 @@ module cm_tb_test
     TEST_MULTICLASS_REGISTERS,
     TEST_MULTICLASS_DECISIONS,
     TEST_MULTICLASS_DISARM_RACE,
+    TEST_HIST_SATURATION,
     TEST_NONE
   } test_e;
 
@@ -1421,6 +1423,7 @@ module cm_tb_test
       "multiclass_registers":     return TEST_MULTICLASS_REGISTERS;
       "multiclass_decisions":     return TEST_MULTICLASS_DECISIONS;
       "multiclass_disarm_race":   return TEST_MULTICLASS_DISARM_RACE;
+      "hist_saturation":          return TEST_HIST_SATURATION;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1725,6 +1728,12 @@ module cm_tb_test
   initial begin : p_multiclass_disarm_race
     wait (run_test == TEST_MULTICLASS_DISARM_RACE);
     multiclass_disarm_race();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_hist_saturation
+    wait (run_test == TEST_HIST_SATURATION);
+    hist_saturation();
     run_done = 1'b1;
   end
 
