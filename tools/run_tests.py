@@ -120,7 +120,7 @@ def verilator_build_steps(test, folder, options):
     sources.write_text("\n".join(shlex.quote(word) for word in others) + "\n")
     steps.append(shlex.split(options.verilator) + [
         "--top-module", test["top"], "-Mdir", str(folder / "obj"), "-o", "Vtest",
-        "-CFLAGS", options.cflags, "-f", str(sources)] + objects)
+        "-f", str(sources)] + objects)
     return steps
 
 
