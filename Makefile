@@ -43,9 +43,13 @@ SLANG     ?= slang
 VERILATOR_LINT_FLAGS ?= --lint-only -Wall --timing rtl/cm_waivers.vlt
 SLANG_FLAGS          ?= -Werror --quiet
 
-# Tests build with assertions on and start from random register values
+# Tests build with assertions on and start from random register values. The
+# run-once C++ of a model (constructors, static and initial settling) is
+# compiled without optimization, because at -O2 the constructor of the
+# top-level testbench took most of its build.
+VERILATOR_OPT_FLAGS  ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                        --build-jobs $(shell nproc) rtl/cm_waivers.vlt
+                        --build-jobs $(shell nproc) $(VERILATOR_OPT_FLAGS) rtl/cm_waivers.vlt
 VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
 # Coverage points are registered in functions of at most 1,000 statements,
