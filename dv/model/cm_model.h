@@ -84,6 +84,11 @@ uint32_t cm_model_hist_bin(int bin);
 // can hold up to *fewer hits less, or *more hits more, than the model's.
 int cm_model_hist_race(int bin, int *fewer, int *more);
 
+// Sets one bin to the low 24 bits of count, after the records decided so far
+// have been binned. A test that presets the same word in the block's bin RAM
+// reaches saturation without 2^24 hits.
+void cm_model_hist_preset(int bin, uint32_t count);
+
 // Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
 // 3 underruns, 4 pulses whose CFD crossing sample is at or before the trigger
 // sample, 5 pulses whose crossing sample is after it.
@@ -117,14 +122,28 @@ void cm_model_ring_draining(int ring, int draining);
 // Tree evaluation
 // ============================================================================
 
-// Score and class of one feature vector on model bank `bank` (0 or 1) for
+// Decision class of one feature vector on model bank `bank` (0 or 1) for
 // channel `ch`, with flags taken from features[7]: the bank's T_b trees, its
-// base score and its threshold for the channel. Returns the class.
+// n_b base scores, its threshold for the channel and its class map. *margin
+// is the margin m of model class 0 (the record's score) and *model_class the
+// winning model class, which is set also when a flag decides.
+int cm_model_eval_multi(const int *features, int ch, int bank, int *margin, int *model_class);
+
+// As cm_model_eval_multi, with the margin in *score.
 int cm_model_eval_bank(const int *features, int ch, int bank, int *score);
 
 // As cm_model_eval_bank on the active bank, which is bank 0 unless a swap
 // has been made.
 int cm_model_eval(const int *features, int ch, int *score);
+
+// Writes the features of the first `count` records of generated pulses on
+// channel 0 (pulse generator seed `seed`, Poisson rate `rate_cps`, every other
+// generator and channel setting at reset) to the text file `path`, one record
+// a line: features 0 to 7 in signed decimal, separated by single spaces, with
+// no header. Returns the number of lines written, or -1 when the file cannot be
+// written. The model is reset before and after, so the caller loads its
+// model afterwards.
+int cm_feature_vectors(const char *path, int seed, int count, double rate_cps);
 
 // File to which every ratio-node evaluation is appended, one line each:
 // "fi k fj c result" in decimal. NULL or "" turns logging off.

@@ -33,7 +33,7 @@ AXI4 master. The target process is ASAP7.
         |  one tree per cycle               |
         v                                   |
      cm_tree  6 levels x 4 stages, node and leaf RAMs of two model banks,
-        |     37-bit ratio compare, leaf sum, class
+        |     37-bit ratio compare, four class scores, margin, class map
         |  decision record                  |
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
         |                at trigger + L     |
@@ -78,6 +78,13 @@ AXI4 master. The target process is ASAP7.
   every pulse triggered from the swap edge on to the new bank, with the old
   bank draining for L cycles. Each record and waveform header carries its
   bank, and the histogram bins the records of one bank.
+- Multi-class models. A bank can hold a softmax model of one to four model
+  classes, with a base score per class and a class map that gives each model
+  class the neutron, gamma or pile-up strobe. Class 0 wins when its margin
+  over the best other class reaches the channel's threshold. Records and
+  waveform headers carry the winning model class, and the record's score and
+  the histogram's score axis carry the margin. A one-class bank decides as
+  the released one-score model, with the same L_min.
 
 The ports, registers, record and entry formats and every timing rule are
 given in the Comrie-PSD Interface Specification. The units are described in
@@ -189,9 +196,11 @@ corruption or hang.
 - cm_tree has no interlock of its own against a model window access to a
   bank that the engine reads. The access rules of cm_regs prevent it, and
   the tree checker asserts it in simulation.
-- The disarm at the swap edge is tested with the block idle, not while
-  pulses run. An ARM write refused while idle with the other bank DRAINING
-  is not tested, because an idle drain lasts one edge.
+- The disarm at the swap edge is tested with the block idle
+  (bank_access_rules) and with pulses running between banks of different
+  class counts (multiclass_disarm_race). An ARM write refused while idle
+  with the other bank DRAINING is not tested, because an idle drain lasts
+  one edge.
 - bank_swap_sustained runs in Verilator only, because of its length.
 - On this tree `.ci/run` did not pass in one run. It stopped at coverage on
   a moved exclusion line and two cover points, and after their fix coverage
@@ -226,7 +235,7 @@ corruption or hang.
 - The CI run takes longer than its aim of half an hour (43.6 minutes before
   the second model bank). The top-level testbench takes over ten minutes to
   compile on a loaded machine, once for the tests, once for coverage and once
-  for each of the fifteen top-level mutants. Its tests run in five groups,
+  for each of the sixteen top-level mutants. Its tests run in six groups,
   each a process of its own, because one process for all of them doubled the
   compile time.
 - An APB access to the model window waits for the tree engine's answer with
