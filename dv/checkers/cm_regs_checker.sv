@@ -311,6 +311,8 @@ module cm_regs_checker
       end
     end
 
+    // The previous page is kept here because Verilator's $changed of a net
+    // assigned in a generate block never updates its sampled history
     always_ff @(posedge clk_i) begin
       page_q <= page;
     end
