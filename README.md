@@ -100,21 +100,25 @@ The test command is
 make ci
 ```
 
-which runs six targets in turn.
+which runs the checks below. Lint and elab come first. Coverage then runs
+the whole test list once, and the proofs and the planted faults run beside it
+at a lower priority, so they take the cores that the long simulations leave
+idle.
 
 | Target | Contents |
 |---|---|
 | `lint` | Verilator -Wall and slang on the simulation and synthesis builds |
 | `test` | every line of dv/tests.list, in Verilator and in the second simulator, with assertions on |
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
-| `coverage` | the Verilator tests with line and user coverage, line and branch figures per RTL file and the test plan's cover points |
+| `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
 | `formal` | the four-channel proofs of the engine path (SymbiYosys), dv/formal |
-| `mutants` | 36 planted faults, each on a copy of the tree, against their tests, dv/mutants |
+| `mutants` | 44 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one test per core (43.6 minutes on an 8-core machine before
-the second model bank, see the measured results for this tree). `make
+command with one job per core (22.5 minutes on an 8-core machine, see the
+measured results). `make
+test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
 area targets and the five worst paths. `make pnr`, `make pnr-report`,
 `make equiv` and `make gate` lay out the blocks, check each routed netlist against its RTL and run the synthesized netlist, outside CI.
@@ -141,16 +145,18 @@ the README of tools/.
 ## Measured results
 
 The figures below were measured on this tree. Each names the make target and,
-for a test, the test of dv/tests.list that printed it.
+for a test, the test of dv/tests.list that printed it. The test figures were
+printed in the run of `.ci/run` below, where make ci runs every test of the
+list inside coverage, and `make test` runs the same tests without coverage.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,642 (11,283 per pair) | `make synth` |
-| Cells of cm_tree excluding macros, two model banks | under 20,000 | 17,797 (17,113 in an earlier run of the same cm_tree RTL) | `make synth` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +204 ps (estimate, with synthesis aimed at 90% of the period) | `make synth` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten blocks pass, nine of them laid out from the RTL with two model banks (cm_tree with 27 macros); worst setup +104.1 ps (cm_dma, WC), worst hold +15.8 ps (cm_fab, BC) | `make pnr`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | ten of ten equivalent, nine on the RTL with two model banks | `make equiv` |
-| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass | `make gate` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,650 (11,299 per pair) | `make synth` |
+| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,593 (17,797 before multi-class models) | `make synth` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +198 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat; the multi-class decision path of cm_tree (record read, threshold multiplexer, 26-bit sign, class map) is not among the worst paths of the design, and is the worst path of cm_tree synthesized alone at +188.6 ps (that run, with cm_tree's ports as the design's ports, counts 20,582 cells, and 19,506 before multi-class models) | `make synth`, `make synth TOP=cm_tree SYNTH_KEEP=cm_tree AREA_GROUPS=tree:cm_tree:1:20000` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten blocks pass. The seven blocks whose RTL changed for multi-class models (cm_tree with 27 macros, cm_regs, cm_fab, cm_dma, cm_arb, cm_rel, cm_time) were laid out again on this tree, worst setup +113.6 ps (cm_dma, WC), worst hold +17.4 ps (cm_fab, BC); cm_adc, cm_hist and cm_pair keep their layouts of the second model bank, whose RTL is unchanged | `make pnr PNR_BLOCKS=...`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | ten of ten equivalent, the seven blocks above on this tree | `make equiv PNR_BLOCKS=...` |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass on this tree | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
@@ -169,12 +175,18 @@ for a test, the test of dv/tests.list that printed it.
 | Histogram across a swap, filter on the new bank | the model's histogram of new-bank records only | 106 hits for 106 new-bank records, 0 bins different, no drop | `make test`, bank_swap_histogram |
 | Bank access rules, swap-time window, disarm at the swap edge and drain length | every refusal of the Interface Specification, section 17.6, with the state unchanged; outcomes of section 17.5 | every refusal seen with its CFG_ERROR rule; a disarm completing at e_s - 3 and e_s - 2 cancels, at e_s - 1, e_s and e_s + 1 swaps; the drain lasts exactly L edges | `make test`, bank_access_rules, register_access |
 | Tree engine with both banks, unequal T_b, pulses on random banks back to back, and a standby bank rewritten under traffic | every decision equal to the model's | equal (6,009 decisions in tree_bank_random, 20,000 in tree_bank_standby) | `make test`, tree_bank_random, tree_bank_standby |
-| Tests | all pass | 150 passed, 0 failed | `make test` |
-| RTL line and branch coverage | 90% each | 99.3% of lines and 99.3% of branches, every file at least 94.1% and 93.9% (cm_hist), cm_regs_bank 100% and 100% | `make coverage` |
-| Test plan cover points | every point | 142 of 144 hit, among them both banks in the engine, drains ended by time and by idle and both disarm race outcomes; 2 waived because the design prevents them (a late decision and its cause) | `make coverage` |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | 8 of 8 tasks pass in 443 s: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, and at least four more from the bank logic | 36 in the table: M31 to M36 from the bank logic, all six killed on this tree; M01 to M30 keep their verdicts of their last full run before the second model bank (28 killed, 1 shown equivalent, 1 waived), and were not run again on this tree | `make mutants`, run_mutants.py --only |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME stopped at coverage after 35.8 minutes (lint, elab and test with 150 passed had passed), on a coverage exclusion whose line had moved and on the two disarm race cover points; after their fix, coverage (23 minutes, passed), formal (7 minutes, passed) and the six new planted faults were run on a fresh clone by their make targets beside each other, and `.ci/run` was not run again (missed) | `.ci/run`, `make coverage`, `make formal`, `make mutants` |
+| Multi-class sustained run, 16 x 1 Mcps Poisson, trained three-class model at T_b = 30 in bank 0, random four-class model at T_b = 22 loaded into bank 1 and read back while running, swapped in and back | every record, strobe and histogram bin equal to the model's, no pulse lost by the engine | 2,240 records matched (1,283 of bank 0, 957 of bank 1), 2,240 triggers and 2,010 counted dead-time losses, 0 bins different, every model class winning; engine utilization 41.83%, WAIT_MAX 146 against W = 479 | `make test`, multiclass_sustained |
+| Winning model class of the trained three-class model against a float64 evaluation of the unquantized trees, 50,000 generator pulses through cm_tree (unit level, to keep CI short) | at least 99.8% | 99.988%, 6 misses, each printed with its margin distance and nearest node threshold; every decision equal to the C model's | `make test`, tree_multiclass_float and float_tree_multiclass |
+| Tree engine with n_b of 1 to 4 on both banks, unequal T_b, T_b below n_b, T_b = 1 back to back, every class map, forced ties, m at the threshold and one below, every leaf and base score at +2^15 - 1 or -2^15 at T = 64 | every decision, model class and margin equal to the model's | equal (14,760 decisions in tree_multiclass_random, 3,456 in tree_multiclass_ties, 3,840 in tree_multiclass_extreme, the margin limits of each n_b reached) | `make test`, tree_multiclass_random, _ties, _extreme |
+| Class registers, refusals and reads while running | every refusal of the Interface Specification, section 17.6, with CFG_ERROR and the state unchanged; reset values; reads of a standby bank's class registers while running | 36 writes accepted and 56 refused as specified, every register read back as the model | `make test`, multiclass_registers |
+| Disarm at the swap edge with pulses running, banks of different n_b | outcomes of the Interface Specification, section 17.5 | a disarm completing at e_s - 3 and e_s - 2 cancels, at e_s - 1, e_s and e_s + 1 swaps, every record of the bank and model class the rule gives | `make test`, multiclass_disarm_race |
+| Histogram bin across saturation, preset to 2^24 - 4 in the RAM model and the reference model | reads 2^24 - 1 and stays there, every other bin equal to the model's, zero after a clear | 12 hits on the bin after the preset, 9 of them on a full bin and 3 pairs back to back, read 2^24 - 1 after each burst, the window equal to the model's, and every bin 0 after the clear | `make test`, hist_saturation |
+| Tests | all pass | 172 passed, 0 failed | `make ci` (inside coverage) |
+| RTL line and branch coverage | 90% each | 99.4% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist), cm_tree and cm_regs_bank 100% and 100% | `make ci` (coverage) |
+| Test plan cover points | every point | 156 of 158 hit, among them each model class winning at each n_b, a tie of the best other classes, m at the threshold and a swap between banks of different n_b; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | 8 of 8 tasks pass in 730 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from the bank logic and four more from the multi-class logic | 44 in the table, every one run on this tree against its second-simulator test: 42 killed, M20 shown equivalent and M16 waived; M31 to M36 from the bank logic, M37 on the bin saturation compare and M38 to M44 from the multi-class logic all killed | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,350 s (22.5 minutes) on 8 cores: lint and elab, then coverage with all 172 tests (the top-level model built in 12 minutes, classification ran 616 s), with the proofs (730 s) and the 44 planted faults (250 s) beside it at a lower priority | `.ci/run` |
 
 ## Known issues
 
@@ -201,11 +213,22 @@ corruption or hang.
   class counts (multiclass_disarm_race). An ARM write refused while idle
   with the other bank DRAINING is not tested, because an idle drain lasts
   one edge.
-- bank_swap_sustained runs in Verilator only, because of its length.
-- On this tree `.ci/run` did not pass in one run. It stopped at coverage on
-  a moved exclusion line and two cover points, and after their fix coverage
-  and formal passed when run alone, but the full `make mutants` (M01 to M30)
-  was not run again.
+- bank_swap_sustained runs in Verilator only, because of its length, and
+  multiclass_sustained runs 120 us in Verilator and 10 us in the second
+  simulator.
+- cm_tree reads the class count, class map and base scores of a bank from
+  the configuration while its pulses run, as it reads the thresholds. The
+  page rules of cm_regs keep them constant while a bank is in use, and the
+  register checker asserts it in simulation. No proof covers it.
+- The multi-class decision path of cm_tree meets the 10% timing margin by
+  0.6 ps when cm_tree is synthesized alone (+188.6 ps against 188 ps before
+  placement). In the synthesis of the whole design it is not among the worst
+  paths, and the layout of cm_tree has +248.3 ps at WC.
+- The float agreement of the trained three-class model is checked at the
+  tree engine (unit level), on the features of 50,000 generator pulses, to
+  keep CI short. At the top level the same model runs in
+  multiclass_sustained, whose records are checked against the C model, not
+  against the float evaluation.
 - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3 and more
   (proved at four channels), so L_min can be up to T - 2 cycles larger than
   needed.
@@ -227,16 +250,13 @@ corruption or hang.
   layouts and not timed, and cm_top is not laid out whole. Gate-level tests
   run without timing annotation.
 - The per-channel cell count varies by up to about 140 cells between
-  synthesis runs of nearly the same RTL, which is close to its margin of 164
-  cells to the target.
+  synthesis runs of nearly the same RTL, against its margin of 350 cells to
+  the target.
 - The bin-coordinate clamps of cm_hist and cm_feat's early returns are
   counted as unhit lines by Verilator's coverage although the tests exercise
   them.
-- The CI run takes longer than its aim of half an hour (43.6 minutes before
-  the second model bank). The top-level testbench takes over ten minutes to
-  compile on a loaded machine, once for the tests, once for coverage and once
-  for each of the sixteen top-level mutants. Its tests run in six groups,
-  each a process of its own, because one process for all of them doubled the
-  compile time.
+- The longest run of make ci is classification (50,000 records) in the
+  coverage build, which takes some ten minutes after the build of the
+  top-level model and sets the length of the whole run.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
