@@ -452,11 +452,11 @@ A model holds T trees (MODEL.T, 1 to 64) of depth 6, n model classes
 (CLASSES.N, 1 to 4), one base score per model class, a class map and, per
 channel, a score threshold. The block holds two models, and each pulse is
 evaluated by the model of its bank (section 17), with T = T_b and n = n_b.
-Each tree has 63 node words in heap order and 32
-leaf-pair words. Evaluation of tree t starts at the root with path p = 0. At
-level d (0 to 5) the node is word 2^d - 1 + p, and its test gives a branch bit
-b. The next path is 2p + b. After level 5 the leaf is the low half of leaf pair
-p5 when b5 = 0 and the high half when b5 = 1, where p5 is the level-5 path.
+Each tree has 63 node words in heap order and 32 leaf-pair words. Evaluation
+of tree t starts at the root with path p = 0. At level d (0 to 5) the node is
+word 2^d - 1 + p, and its test gives a branch bit b. The next path is 2p + b.
+After level 5 the leaf is the low half of leaf pair p5 when b5 = 0 and the
+high half when b5 = 1, where p5 is the level-5 path.
 
 A pulse has n scores s_0 to s_(n - 1), signed 24-bit values that cannot
 overflow. Score s_k starts at the base score of model class k (BASE_SCORE for
@@ -472,7 +472,7 @@ The margin of model class 0 is
 with the maximum of no terms taken as 0, so m = s_0 for n = 1. The margin is
 signed and fits 24 bits. Model class 0 wins when m is at least the channel's
 SCORE_THRESHOLD. Otherwise the model class k from 1 to max(n, 2) - 1 with the
-largest s_k wins, the lowest k on a tie, so class 1 wins for n of 1 and 2.
+largest s_k wins, the lowest k on a tie. For n of 1 and 2 that is class 1.
 
 The class of the decision is found in this order: saturated when flag bit 0
 is set, pile-up when flag bit 1 is set, and otherwise the class that the
@@ -482,7 +482,8 @@ model class 0 neutron, 1 gamma, 2 pile-up and 3 gamma, so a model of one
 class decides as a one-score model, neutron when its score is at least the
 threshold and gamma otherwise. The event record and the waveform header carry
 the margin m as their score and the winning model class, for every record,
-including those decided by the saturated and pile-up rules.
+including those decided by the saturated and pile-up rules. The decision
+classes and their strobes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -980,8 +981,7 @@ disabled. The outcome is defined as follows.
 
 The histogram has 64 x 64 bins of 24 bits that saturate at 2^24 - 1. A hit
 from a record with score S (the margin m of section 8.1) and energy E
-(feature 6) increments bin
-64 sb + eb, where
+(feature 6) increments bin 64 sb + eb, where
 
     sb = clamp(floor((S - SCORE_OFFSET) / 2^SCORE_SHIFT), 0, 63)
     eb = clamp(floor((E - ENERGY_OFFSET) / 2^ENERGY_SHIFT), 0, 63)

@@ -116,7 +116,7 @@ idle.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (22.5 minutes on an 8-core machine, see the
+command with one job per core (22.4 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -184,9 +184,9 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Tests | all pass | 172 passed, 0 failed | `make ci` (inside coverage) |
 | RTL line and branch coverage | 90% each | 99.4% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist), cm_tree and cm_regs_bank 100% and 100% | `make ci` (coverage) |
 | Test plan cover points | every point | 156 of 158 hit, among them each model class winning at each n_b, a tie of the best other classes, m at the threshold and a swap between banks of different n_b; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | 8 of 8 tasks pass in 730 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | 8 of 8 tasks pass in 670 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
 | Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from the bank logic and four more from the multi-class logic | 44 in the table, every one run on this tree against its second-simulator test: 42 killed, M20 shown equivalent and M16 waived; M31 to M36 from the bank logic, M37 on the bin saturation compare and M38 to M44 from the multi-class logic all killed | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,350 s (22.5 minutes) on 8 cores: lint and elab, then coverage with all 172 tests (the top-level model built in 12 minutes, classification ran 616 s), with the proofs (730 s) and the 44 planted faults (250 s) beside it at a lower priority | `.ci/run` |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,343 s (22.4 minutes) on 8 cores: lint and elab, then coverage with all 172 tests (the top-level model built in about 12 minutes, classification ran 648 s), with the proofs (670 s) and the 44 planted faults (259 s) beside it at a lower priority | `.ci/run` |
 
 ## Known issues
 
