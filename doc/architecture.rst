@@ -622,6 +622,42 @@ regs_fab_hist_bank_o   HIST_CTRL.BANK, loaded at the completion edge
 regs_tree_model_o      bank is BANK_SEL.SEL at the check of the transfer
 =====================  ========================================================
 
+5.5 cm_msr
+----------
+
+cm_msr is the multiplicity analyzer of section 18 of the specification. It
+takes the four strobe vectors of cm_rel as they leave cm_top, its
+configuration and one-cycle commands from cm_regs, and the timestamp of
+cm_time. Its ports are listed in the following table. The parameter NUM_CHAN
+(16) sets the width of the strobe vectors, and HISTORY_WORDS (2,048) the depth
+of the history RAM, which the proofs reduce.
+
+=====================  =====  ==================================================
+Port                   Dir    Meaning
+=====================  =====  ==================================================
+rel_msr_neutron_i      in     neutron strobes, one bit per channel
+rel_msr_gamma_i        in     gamma strobes
+rel_msr_pileup_i       in     pile-up strobes
+rel_msr_saturated_i    in     saturated strobes
+time_msr_ts_i          in     timestamp TS(k) in the cycle ending with edge k
+regs_msr_cfg_i         in     masks, P, G, D and count time, constant while busy
+regs_msr_command_i     in     start, stop and clear pulses
+regs_msr_read_i        in     one-cycle read request of result r
+msr_regs_rdata_o       out    one-cycle read response with the 48-bit value
+msr_regs_status_o      out    state, DONE, SATURATED and the run-end pulse
+=====================  =====  ==================================================
+
+The strobes sampled at edge k are those driven at edge k, and a command
+sampled at edge k acts at edge k, so a START write that completes at edge x
+reaches cm_msr at n0 = x + 1. msr_regs_status_o in the cycle ending with edge
+k + 1 shows the state of edge k, and done_event is high in the cycle after
+the edge u + 48 at which a run becomes IDLE. cm_regs checks a write against
+busy in the cycle ending with edge x - 1 of a transfer that completes at x,
+so against the state of edge x - 2. A read request is answered within 24
+cycles while no update uses the bins, and waits for such cycles otherwise.
+cm_regs never gives a start or clear while busy, and a command given then is
+ignored.
+
 6 Memories
 ==========
 

@@ -15,7 +15,8 @@ block finds every pulse, measures eight features of it, classifies it with a
 boosted-tree model of up to 64 complete trees of depth 6, and drives one
 decision strobe per pulse exactly L cycles after the pulse's trigger sample.
 Decision records can be written to an event ring in system memory over AXI4
-and binned into an on-chip score-versus-energy histogram.
+and binned into an on-chip score-versus-energy histogram. An on-chip
+multiplicity analyzer counts coincidences among the strobes.
 
 The block runs on one clock, clk_i, at 533.33 MHz. The datapath, the APB4
 slave and the AXI4 master share it. Each channel delivers a sample every
@@ -193,8 +194,9 @@ rst_ni is asserted asynchronously and released synchronously inside the block.
 A reset clears every control register, pointer, counter, queue and flag to
 the values given in this specification, disarms a swap and makes bank 0 the
 active bank (section 17). The contents of the model memories of both banks are
-undefined after reset and must be loaded before a run. The histogram is
-cleared by hardware after every reset (section 13).
+undefined after reset and must be loaded before a run. The histogram and the
+results of the multiplicity analyzer are cleared by hardware after every
+reset (sections 13 and 18). A reset ends an analyzer run.
 
 While reset is asserted and until edge 0, pready_o is low, axi_awvalid_o and
 axi_wvalid_o are low, axi_bready_o is low, every decision strobe is low,
@@ -1048,8 +1050,12 @@ The map is divided as follows.
      - global registers
    * - 0x0100 to 0x017F
      - event ring (0x0100) and waveform ring (0x0140)
+   * - 0x0200 to 0x021B
+     - multiplicity analyzer registers (section 18.5)
    * - 0x0400 to 0x07FF
      - channel c at 0x0400 + 0x40 c
+   * - 0x0800 to 0x0C27
+     - analyzer window, result r at 0x0800 + 8 r, RO (section 18.4)
    * - 0x4000 to 0x7FFF
      - histogram window, bin i at 0x4000 + 4 i, RO
    * - 0x8000 to 0xFFFF
@@ -1083,7 +1089,7 @@ The global registers are listed below.
    * - 0x004
      - VERSION
      - RO
-     - 0x00030000
+     - 0x00040000
      - version
    * - 0x008
      - CTRL
@@ -1444,8 +1450,8 @@ at most two cycles.
    * - 0
      - CFG_ERROR
      - an idle-only write or a model page write is refused because the block
-       is not idle, or a write is refused by a rule of section 17.6. A
-       refused CTRL.RUN = 1 does not raise it.
+       is not idle, or a write is refused by a rule of section 17.6 or 18.5.
+       A refused CTRL.RUN = 1 does not raise it.
    * - 1
      - OVERRUN
      - an overrun is counted on any channel
@@ -1485,6 +1491,9 @@ at most two cycles.
    * - 13
      - BANK_DRAINED
      - the old bank becomes STANDBY after a swap (section 17.4)
+   * - 14
+     - MSR_DONE
+     - an analyzer run ends and MSR_STATUS.DONE sets (section 18.2)
 
 15 Idle
 =======
@@ -1502,7 +1511,8 @@ while IDLE is set, or while the bank is STANDBY and no swap is armed
 (section 17.6). Ring read pointers, watermarks and enables, CH_SINKS, the
 histogram controls, BANK_SEL, SWAP_CTRL, the interrupt registers, the sync
 value and the counters are writable at any time, and SWAP_LO and SWAP_HI
-whenever no swap is armed.
+whenever no swap is armed. The multiplicity analyzer has rules of its own
+(section 18.5), and its state has no effect on STATUS.IDLE.
 
 16 Contention
 =============
@@ -1572,6 +1582,18 @@ listed below.
      - TS is defined per edge, so TS(n_t) is exact.
    * - A configuration write and a running channel
      - The write is refused (section 15).
+   * - An analyzer update and an APB read of the same bin or total
+     - The read returns the value after the counted edges up to an edge m
+       within the bounds of section 18.4 (order free). While the analyzer
+       is IDLE it returns the exact value.
+   * - Two triggers on one bin on close edges
+     - Both count (forwarding).
+   * - An analyzer START, CLEAR or configuration write and the end of BUSY
+     - The write is accepted or refused (order free, section 18.5).
+   * - An analyzer STOP and the end of the count time
+     - The run ends at the earlier of the two (section 18.2).
+   * - An APB read of a bin and the analyzer's clear sweep
+     - The read returns 0.
 
 17 Model banks
 ==============
@@ -1744,3 +1766,250 @@ A swap under traffic is made in these steps.
 3. Write SWAP_LO and SWAP_HI, then SWAP_CTRL.ARM = 1.
 4. Wait for the BANK_DRAINED cause. The old bank is then STANDBY and can be
    loaded for the next swap.
+
+18 Multiplicity analyzer
+========================
+
+The multiplicity analyzer counts coincidences among the decision strobes in
+the manner of the shift-register analyzers of neutron multiplicity counters.
+Every selected strobe is an event, and every event is a trigger. For each
+trigger the analyzer counts the events of the R+A gate and of the A gate,
+bins both counts, and adds them to running totals over a count time set by
+the host. It works on the strobes as they leave the block, so it sees exactly
+their timing, and it runs whether CTRL.RUN is set or not.
+
+18.1 Events and gates
+---------------------
+
+Edge n carries e(n) events, the number of channels c with MSR_SELECT.CHANNELS
+bit c set whose strobe is driven at edge n with a class whose bit is set in
+MSR_SELECT.CLASSES. Bit d of CLASSES selects decision class code d of section
+8.1 (0 gamma, 1 neutron, 2 pile-up, 3 saturated). e(n) is 0 to 16.
+
+For a trigger at edge n, with P the predelay, G the gate length and D the
+long delay of MSR_GATE and MSR_DELAY, the multiplicities are
+
+    R+A(n) = sum of e(n') over P <= n - n' < P + G, minus 1 when P = 0
+    A(n)   = sum of e(n') over D <= n - n' < D + G
+
+so with P = 0 a trigger counts the other events of its own edge but not
+itself. Every one of the e(n) triggers of an edge has these two
+multiplicities. P is 0 to 1,023, G is 1 to 4,095 and D is P + G to 8,191, so
+the A gate never overlaps the R+A gate.
+
+18.2 Runs
+---------
+
+The analyzer is in one of the states below, shown in MSR_STATUS. BUSY is set
+in every state but IDLE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - CLEARING
+     - every bin is being set to 0
+   * - FILLING
+     - events enter the history, and no trigger is counted
+   * - COUNTING
+     - every edge is counted, and its triggers update the results
+   * - DRAINING
+     - the updates of the last counted edges are being written
+   * - IDLE
+     - nothing runs, and every result is final
+
+A write of MSR_CTRL.START = 1 that completes at edge x starts a run. The
+first edge of the run is n0 = x + 1, and the run is FILLING from n0 to
+c0 - 1, where c0 = n0 + D + G is the first counted edge. A run counts COUNT
+edges, from c0 to c0 + COUNT - 1, where COUNT is the 48-bit count time of
+MSR_COUNT_LO and MSR_COUNT_HI. With COUNT = 0 it counts until the host stops
+it. A write of MSR_CTRL.STOP = 1 that completes at edge y ends the run: no
+edge from y + 1 on is counted, and a stop during FILLING ends the run with
+no edge counted. A stop while no run fills or counts changes nothing.
+
+The end edge u of a run is the first edge that it does not count (c0 + COUNT
+or y + 1, whichever comes first, and y + 1 for a stop during FILLING). The
+run is DRAINING from u to u + 47 and IDLE from u + 48. MSR_STATUS.DONE is set
+from edge u + 48 until the next start or clear, and the MSR_DONE cause is
+raised at edge u + 48. The timestamp TS(c0) is recorded in MSR_START_TS when
+c0 is counted. A run that counts no edge leaves MSR_START_TS unchanged.
+
+A write of MSR_CTRL.CLEAR = 1 that completes at edge x sets every bin, every
+total and MSR_STATUS.SATURATED to 0. The analyzer is CLEARING from edge x + 1
+to x + 80 and IDLE from x + 81. The same clear runs after every reset, from
+edge 0 to edge 79, so no run starts from the contents of the bin memories.
+
+While BUSY is set, a write of START = 1 or CLEAR = 1 and a write to
+MSR_SELECT, MSR_GATE, MSR_DELAY, MSR_COUNT_LO or MSR_COUNT_HI is refused. The
+refusals are listed in section 18.5. They keep every sweep clear of a run and
+of the updates in flight, and the gates constant while a run uses them.
+
+18.3 Results
+------------
+
+The results are two histograms of 64 bins, R+A and A, and five totals. Bin b
+of a histogram (0 to 62) counts the triggers whose multiplicity is b, and bin
+63 those whose multiplicity is 63 or more. The results of every counted edge
+n with e(n) > 0 are updated as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Result
+     - Update at a counted edge n
+   * - R+A bin
+     - bin min(R+A(n), 63) gains e(n)
+   * - A bin
+     - bin min(A(n), 63) gains e(n)
+   * - TRIGGERS
+     - gains e(n)
+   * - RA_SUM
+     - gains e(n) R+A(n)
+   * - A_SUM
+     - gains e(n) A(n)
+   * - EDGES
+     - gains 1, also when e(n) = 0
+
+Bins and these totals are 48 bits wide and saturate at 2^48 - 1. An update
+that would pass 2^48 - 1 leaves the value at 2^48 - 1 and sets
+MSR_STATUS.SATURATED, which stays set until a clear. Results add up over
+runs until a clear. The reals of a run are RA_SUM - A_SUM, and the reals per
+trigger are (RA_SUM - A_SUM) / TRIGGERS.
+
+18.4 Reading the results
+------------------------
+
+Results are read through the analyzer window, in which result r is at 0x0800
++ 8 r (bits 31:0) and 0x0804 + 8 r (bits 47:32). The results are numbered as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - r
+     - Result
+   * - 0 to 63
+     - R+A bin r
+   * - 64 to 127
+     - A bin r - 64
+   * - 128
+     - TRIGGERS
+   * - 129
+     - RA_SUM
+   * - 130
+     - A_SUM
+   * - 131
+     - EDGES
+   * - 132
+     - START_TS, the timestamp TS(c0) of the last run that counted an edge
+
+A read of a low word captures all 48 bits of its result at one edge of the
+transfer and returns bits 31:0. A read of a high word returns bits 47:32 of
+the last low-word capture of any result (0 after reset), so a result is read
+whole by reading its low word and then its high word. Writes to the window
+are refused as writes to read-only registers.
+
+While the analyzer is IDLE every read returns the exact value. While a run is
+FILLING, COUNTING or DRAINING, a read of a bin or total returns its value
+after the updates of every counted edge up to some edge m and of none after
+it, where m is at least the setup edge of the transfer minus 64 and at most
+its completion edge (order free). While CLEARING every bin and total reads 0.
+A bin read waits for an edge at which no update uses its histogram's memory.
+Such an edge comes within 18 edges at any rate the block's strobes can reach,
+because the effective dead time spaces the strobes of a channel by at least
+W + 1 = 17 edges (section 9.3), so a read completes within the 64 cycles of
+section 14.1.
+
+18.5 Registers
+--------------
+
+The analyzer's registers are listed below. The access "busy" is RW, refused
+while MSR_STATUS.BUSY is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - MSR_CTRL
+     - W
+     - 0
+     - 0 START, 1 STOP, 2 CLEAR, each acting when written 1. Reads 0.
+   * - 0x204
+     - MSR_STATUS
+     - RO
+     - 0x00000003
+     - 0 BUSY, 1 CLEARING, 2 FILLING, 3 COUNTING, 4 DRAINING, 8 DONE,
+       9 SATURATED
+   * - 0x208
+     - MSR_SELECT
+     - busy
+     - 0x0002FFFF
+     - 15:0 CHANNELS, one enable per channel. 19:16 CLASSES, one enable
+       per decision class code.
+   * - 0x20C
+     - MSR_GATE
+     - busy
+     - 0x00400008
+     - 9:0 P, the predelay, 0 to 1,023. 27:16 G, the gate length, 1 to
+       4,095.
+   * - 0x210
+     - MSR_DELAY
+     - busy
+     - 0x00000800
+     - 12:0 D, the long delay, P + G to 8,191
+   * - 0x214
+     - MSR_COUNT_LO
+     - busy
+     - 0
+     - 31:0 count time bits 31:0, in edges
+   * - 0x218
+     - MSR_COUNT_HI
+     - busy
+     - 0
+     - 15:0 count time bits 47:32
+
+Each write below returns PSLVERR, changes nothing and raises CFG_ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Write
+     - Refused when
+   * - MSR_CTRL
+     - more than one of START, STOP and CLEAR is 1, or START or CLEAR is 1
+       while BUSY is set
+   * - MSR_SELECT, MSR_COUNT_LO, MSR_COUNT_HI
+     - BUSY is set
+   * - MSR_GATE
+     - BUSY is set, the new G is 0, or the new P + G is above D
+   * - MSR_DELAY
+     - BUSY is set, or the new D is below P + G
+
+A write is checked against BUSY at one edge of its transfer, so a write that
+meets the end of BUSY is accepted or refused (order free). Raising P + G
+above D therefore takes a MSR_DELAY write first.
+
+18.6 Procedure
+--------------
+
+A measurement is made in these steps.
+
+1. Wait until MSR_STATUS.BUSY reads 0, which it does from edge 80 after
+   reset.
+2. Write MSR_SELECT, MSR_DELAY, MSR_GATE and the count time.
+3. Write MSR_CTRL.CLEAR = 1 if the previous results are not to be added to,
+   and wait until BUSY reads 0.
+4. Write MSR_CTRL.START = 1, and wait for the MSR_DONE cause (or write STOP
+   = 1 when the count time is 0).
+5. Read the bins and totals.

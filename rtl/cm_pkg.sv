@@ -485,4 +485,87 @@ package cm_pkg;
     logic       watermark;
   } ring_event_t;
 
+  // ==========================================================================
+  // Multiplicity analyzer: cm_regs to cm_msr and back
+  // ==========================================================================
+  localparam int unsigned MSR_EVENT_W = 5;
+  localparam int unsigned MSR_PREDELAY_W = 10;
+  localparam int unsigned MSR_GATE_W = 12;
+  localparam int unsigned MSR_DELAY_W = 13;
+  localparam int unsigned MSR_WINDOW_W = 16;
+  localparam int unsigned MSR_BINS = 64;
+  localparam int unsigned MSR_BIN_W = 6;
+  localparam int unsigned MSR_VALUE_W = 48;
+  localparam int unsigned MSR_HISTORY_WORDS = 2048;
+  localparam int unsigned MSR_EDGES_PER_WORD = 7;
+  localparam int unsigned MSR_TOTALS = 4;
+
+  // Results of the analyzer window
+  localparam int unsigned MSR_RESULT_W = 8;
+  localparam int unsigned MSR_RESULT_RA = 0;
+  localparam int unsigned MSR_RESULT_A = 64;
+  localparam int unsigned MSR_RESULT_TRIGGERS = 128;
+  localparam int unsigned MSR_RESULT_RA_SUM = 129;
+  localparam int unsigned MSR_RESULT_A_SUM = 130;
+  localparam int unsigned MSR_RESULT_EDGES = 131;
+  localparam int unsigned MSR_RESULT_START_TS = 132;
+  localparam int unsigned MSR_RESULTS = 133;
+
+  // End of a run's last counted edge to IDLE, and the length of a clear
+  localparam int unsigned MSR_DRAIN = 48;
+  localparam int unsigned MSR_SWEEP = 80;
+
+  // Reset values of the analyzer's registers
+  localparam logic [NUM_CHANNELS-1:0] MSR_CHANNELS_RESET = '1;
+  localparam logic [NUM_CLASSES-1:0] MSR_CLASSES_RESET = 4'b0010;
+  localparam logic [MSR_PREDELAY_W-1:0] MSR_PREDELAY_RESET = MSR_PREDELAY_W'(8);
+  localparam logic [MSR_GATE_W-1:0] MSR_GATE_RESET = MSR_GATE_W'(64);
+  localparam logic [MSR_DELAY_W-1:0] MSR_DELAY_RESET = MSR_DELAY_W'(2048);
+
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0]   channels;
+    logic [NUM_CLASSES-1:0]    classes;
+    logic [MSR_PREDELAY_W-1:0] predelay;
+    logic [MSR_GATE_W-1:0]     gate;
+    logic [MSR_DELAY_W-1:0]    delay;
+    logic [TS_W-1:0]           count_time;
+  } msr_cfg_t;
+
+  // One-cycle commands, seen by cm_msr at the edge after the write completes
+  typedef struct packed {
+    logic start;
+    logic stop;
+    logic clear;
+  } msr_command_t;
+
+  // State of the edge before, and the pulse of a run's end
+  typedef struct packed {
+    logic busy;
+    logic clearing;
+    logic filling;
+    logic counting;
+    logic draining;
+    logic done;
+    logic saturated;
+    logic done_event;
+  } msr_status_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [MSR_RESULT_W-1:0] result;
+  } msr_read_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [MSR_VALUE_W-1:0] data;
+  } msr_rdata_t;
+
+  // One counted edge: its events and both multiplicities, unclamped
+  typedef struct packed {
+    logic                    valid;
+    logic [MSR_EVENT_W-1:0]  events;
+    logic [MSR_WINDOW_W-1:0] mult_ra;
+    logic [MSR_WINDOW_W-1:0] mult_a;
+  } msr_update_t;
+
 endpackage
