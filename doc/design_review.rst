@@ -417,7 +417,76 @@ Comrie-PSD Interface Specification carries each fix (sections 8.1 and 17).
      - every ring and record test, with the field expected from the model
        (byte-for-byte ring checks), and the L_min tests above
 
-7 Consequence of the requirements
+7 Review of the multiplicity analyzer
+=====================================
+
+The plan of the multiplicity analyzer was reviewed before its design work,
+by working ordinary trigger edges, limits, errors, mode changes and the
+budgets through the plan and the released specification. The history length
+(2,048 x 7 = 14,336 edges against a deepest tap near 12,301), the packing of
+seven counts in 35 of 39 bits, the frame of five used slots in seven, the
+window-count width (at most 65,520), the gates at their edges, P = 0, G = 1,
+D = P + G, sixteen events on one edge, back-to-back triggers on one bin with
+forwarding and a host bin read finding a free port cycle all held. The faults
+below were shown with a case, and the Comrie-PSD Interface Specification
+carries each fix (section 18).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - Delta = 15 and P = 0. Word 0 is written at cycle 7, and a tap that
+       starts reading only when its lag has elapsed gets its first word back
+       one to four cycles after its first count is due, so e(0) to e(3)
+       never enter the R+A count and the losing tap later subtracts them.
+     - medium
+     - A tap's read address starts one frame plus the read latency before
+       its lag elapses, and its output slot starts at the lag. The frame
+       restarts with each run, and the write slot follows a word's last
+       edge.
+     - msr_unit first_edges (events on the first edges of a run at P = 0
+       and at each tap's smallest lag), msr_edges, the window-count
+       assertion and proof
+   * - 31
+     - Sixteen channels at 1 Mcps leave about 8 million strobes a second.
+       With every class selected and G = 1, bin 0 passes 2^32 after about
+       540 s, far inside the 48-bit count time, so a legal run ends
+       clipped.
+     - medium
+     - Bins and totals are 48 bits wide and saturating, in 48 of the 64
+       bits of one register-file macro per histogram, with the macro
+       output registered before the add.
+     - make synth (the bin path with the 10% margin), msr_saturation,
+       msr_unit saturation
+   * - 32
+     - A start three cycles after a clear meets the 64-cycle sweep on the
+       array's one write port, so a bin is never cleared or a count is
+       lost. A clear just after a stop zeroes totals that updates still in
+       flight then change.
+     - medium
+     - One busy state covers the fill, the counting period, the drain to
+       done and every sweep. START, CLEAR and configuration writes while
+       busy are refused with PSLVERR and CFG_ERROR, and MSR_STATUS.BUSY
+       shows it.
+     - msr_unit command_edges (commands at each cycle after a sweep and
+       after the drain of a stop), msr_registers
+   * - 33
+     - After power-up or a reset of the block the host starts a run without
+       a clear, and the bins start from the macros' contents (X in
+       simulation), so the first run's results are wrong.
+     - low
+     - The release of reset starts the clear sweep and zeroes the totals
+       and the flag, and the analyzer is busy until the sweep ends.
+     - msr_reset (a run right after reset from a random state, and a START
+       during the reset sweep refused), msr_unit reset
+
+8 Consequence of the requirements
 =================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
