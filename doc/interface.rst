@@ -1832,9 +1832,10 @@ no edge counted. A stop while no run fills or counts changes nothing.
 The end edge u of a run is the first edge that it does not count (c0 + COUNT
 or y + 1, whichever comes first, and y + 1 for a stop during FILLING). The
 run is DRAINING from u to u + 47 and IDLE from u + 48. MSR_STATUS.DONE is set
-from edge u + 48 until the next start or clear, and the MSR_DONE cause is
-raised at edge u + 48. The timestamp TS(c0) is recorded in MSR_START_TS when
-c0 is counted. A run that counts no edge leaves MSR_START_TS unchanged.
+from edge u + 48 until the next start or clear, and the MSR_DONE cause sets
+its bit of IRQ_STATUS at edge u + 49. The timestamp TS(c0) is recorded as the
+result START_TS (section 18.4) when c0 is counted. A run that counts no edge
+leaves START_TS unchanged, and a clear does not change it.
 
 A write of MSR_CTRL.CLEAR = 1 that completes at edge x sets every bin, every
 total and MSR_STATUS.SATURATED to 0. The analyzer is CLEARING from edge x + 1
@@ -1842,14 +1843,15 @@ to x + 80 and IDLE from x + 81. The same clear runs after every reset, from
 edge 0 to edge 79, so no run starts from the contents of the bin memories.
 
 While BUSY is set, a write of START = 1 or CLEAR = 1 and a write to
-MSR_SELECT, MSR_GATE, MSR_DELAY, MSR_COUNT_LO or MSR_COUNT_HI is refused. The
-refusals are listed in section 18.5. They keep every sweep clear of a run and
+MSR_SELECT, MSR_GATE, MSR_DELAY, MSR_COUNT_LO or MSR_COUNT_HI is refused,
+whatever its strobes. The refusals are listed in section 18.5. A read of
+MSR_STATUS shows the state at one edge of the transfer. They keep every sweep clear of a run and
 of the updates in flight, and the gates constant while a run uses them.
 
 18.3 Results
 ------------
 
-The results are two histograms of 64 bins, R+A and A, and five totals. Bin b
+The results are two histograms of 64 bins, R+A and A, and four totals. Bin b
 of a histogram (0 to 62) counts the triggers whose multiplicity is b, and bin
 63 those whose multiplicity is 63 or more. The results of every counted edge
 n with e(n) > 0 are updated as follows.
