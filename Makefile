@@ -70,8 +70,8 @@ TESTS        ?=
 
 # Synthesis units and their cell targets (label:modules:share:target)
 SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
-                cm_hist cm_dma cm_regs
-AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000
+                cm_hist cm_dma cm_regs cm_msr
+AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000 msr:cm_msr:1:6000
 
 include tools/tools.mk
 
@@ -132,7 +132,7 @@ synth: check-units
 
 # Four-channel proofs of the engine path, one task a job, longest first
 SBY          ?= sby
-FORMAL_TASKS ?= release_t3 arb cover_release release_t2 cover_queue swap cover_arb release_t1
+FORMAL_TASKS ?= release_t3 msr arb cover_release release_t2 cover_queue swap cover_arb release_t1
 FORMAL_JOBS  ?= $(TEST_JOBS)
 
 formal:
@@ -184,7 +184,7 @@ clean:
 # Each block is synthesized and laid out alone from one config and SDC, at
 # most PNR_JOBS at a time. cm_pair is the front end, buffer and features of
 # one channel pair.
-PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair cm_fab
+PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair cm_fab cm_msr
 PNR_CONFIG   ?= syn/pnr/config.mk
 PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_LIBS     ?= $(STDCELL_LIBS) $(MACRO_LIBS)

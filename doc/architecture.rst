@@ -394,12 +394,13 @@ rel_regs_late_o          one-cycle pulse when (t_r - t_d) mod 8192 is below
 5.1 cm_regs
 -----------
 
-cm_regs holds the global registers and counters (cm_regs_counter), the idle
-and interrupt logic and the read multiplexer, and it is built around the
-sub-modules below.
+cm_regs holds the global registers, the idle and interrupt logic and the read
+multiplexer, and it is built around the sub-modules below.
 
-* cm_regs_apb sequences APB4 transfers and sends the one-cycle model and
-  histogram requests, with PREADY low until the answer.
+* cm_regs_apb sequences APB4 transfers and sends the one-cycle model,
+  histogram and analyzer requests, with PREADY low until the answer.
+* cm_regs_global_counters holds the engine, release, fabric and histogram
+  counters, each a cm_regs_counter.
 * cm_regs_channel (16) holds a channel's configuration, its score threshold
   for each bank and its trigger, loss, overrun and underrun counters.
 * cm_regs_ring (2) holds a ring's registers and its drop counter.
@@ -409,6 +410,9 @@ sub-modules below.
 * cm_regs_bank holds TREE_MAX, BANK_SEL, the tree count and base score of
   each bank, the swap time and ARM, the swap compare, the bank states and the
   drain counter.
+* cm_regs_msr holds the analyzer registers of section 18.5 of the
+  specification, their refusal rules, the command pulses and the snapshot of
+  the analyzer window.
 
 A register write takes effect at the completion edge of its transfer. A TS_LO
 read returns the live lower half at the edge that keeps the upper half for
@@ -421,6 +425,21 @@ when it commits. Every model page access, the window requests sent to
 cm_tree included, reaches the bank of BANK_SEL.SEL. A window read checked at
 the edge at which a swap fires is refused, so that no window access reaches a
 bank after it has turned active.
+
+An analyzer write is checked against busy of msr_regs_status_i as it arrives
+in the check cycle, with no register on the way. That cycle ends with edge
+x - 1 of a transfer that completes at x, and the status then shows the state
+of edge x - 2. Because transfers are serial, no other command can make the
+analyzer busy between the check and the completion, so cm_msr never receives
+a START or CLEAR while busy.
+
+A read of a low word of the analyzer window (0x0800 + 8 r) sends
+regs_msr_read_o the cycle after its check and waits in its own sequencer state
+for the response. It returns bits 31:0 and loads bits 47:32 into the snapshot
+register, which a read of any high word returns without a request. The
+snapshot is 0 after reset. Writes to the window are refused as writes to
+read-only registers, and the aligned addresses from 0x0C28 to 0x0FFF are
+unmapped.
 
 The swap test (TS(e) - S) mod 2^48 < 2^47 is the sign of a 48-bit
 difference. It is split at bit 24 to keep every stage within a 24-bit carry
@@ -620,6 +639,15 @@ regs_arb_bank_o        active, draining and swap_stamp loaded at e_s + 2 and
                        at an edge at which STATUS.IDLE reads 1
 regs_fab_hist_bank_o   HIST_CTRL.BANK, loaded at the completion edge
 regs_tree_model_o      bank is BANK_SEL.SEL at the check of the transfer
+regs_msr_cfg_o         loaded at the completion edge of an accepted write, and
+                       written only while the analyzer is not busy
+regs_msr_command_o     one-cycle pulse registered at the completion edge x of an
+                       accepted MSR_CTRL write, sampled by cm_msr at x + 1
+regs_msr_read_o        one-cycle request in the cycle after the check of a
+                       low-word read, PREADY low until msr_regs_rdata_i.valid
+msr_regs_status_i      busy checked as it arrives in the cycle ending with edge
+                       x - 1, which shows the state of edge x - 2
+IRQ_STATUS.MSR_DONE    set at edge u + 49, the edge that samples done_event
 =====================  ========================================================
 
 5.5 cm_msr
@@ -657,6 +685,105 @@ so against the state of edge x - 2. A read request is answered within 24
 cycles while no update uses the bins, and waits for such cycles otherwise.
 cm_regs never gives a start or clear while busy, and a command given then is
 ignored.
+
+The selected strobes of edge n are registered at edge n with the state of
+edge n, and a two-stage popcount (groups of four channels, then their sum)
+gives e(n), which enters the history at edge n + 2. One state register and
+one phase counter hold the run. The counter times the 80 edges of a clear,
+the D + G edges of the fill and the 48 edges of the drain. The count time is
+loaded into a 48-bit down counter at the start, so the end of the count
+compares a register with zero, and START_TS takes time_msr_ts_i at edge c0.
+
+cm_msr_history keeps the history in one HISTORY_WORDS x 35 cm_ram_1rw, seven
+counts of 5 bits to a word. Its seven-cycle frame restarts with each run, and
+slot s of the frame presents edge 7w + s of the run. Word w is written in
+slot 6, with the count of that edge taken from the input, tap t reads in slot
+t, and slots 4 and 5 are spare, so the RAM never sees two requests in one
+cycle.
+
+The four taps sit at lags Delta + P, Delta + P + G, Delta + D and Delta + D
++ G, with Delta = 16. The lags are formed at the start of the run and load a
+countdown in each tap. A tap reads one word per frame into a two-word buffer
+from 8 edges (one frame plus the read latency) before its lag has elapsed, and
+gives one count per cycle from the lag on, and 0 before it. The buffer is a
+prefetch word and an output word that shifts out one count per cycle and
+takes the next word at each word boundary, straight from the RAM when the
+word returns in that cycle. Its read address
+starts at word 0 and steps as the write address does. Word w is written in
+cycle 7w + 6 of the run and first read at cycle 7w + Delta - 8 or later, so
+Delta must be at least 15, two words plus the read latency. The value 16
+leaves one cycle of slack. No tap reads a word from an earlier run, and a
+word is read before it is overwritten for lags up to 7 HISTORY_WORDS + 7
+edges, which covers the deepest lag of 12,302. A proof at a reduced
+HISTORY_WORDS must keep Delta + D + G within that bound.
+
+The trigger line delays e(n) and its counted flag by Delta, so the taps give
+e(n - P), e(n - P - G), e(n - D) and e(n - D - G) in the cycle in which the
+line gives edge n. window_ra_q and window_a_q add the first tap of their gate
+and subtract the second. They are cleared at the start of a run, and from
+then until the run is IDLE they hold the gate sums of the edge in trigger_q,
+with the edges before n0 taken as 0. The next stage forms R+A (one less when
+P = 0 and the edge has events), A and the bin indices clamped at 63. The
+arrays are given the update of a counted edge with events, and the totals
+that of every counted edge.
+
+The pipeline stages of edge n are listed in the following table. The update
+of edge n is sampled by the arrays and totals at n + 21, written to the
+arrays by n + 25 and in the totals by n + 24, inside the 48-edge drain and
+well inside the bound on a read made while a run is in progress.
+
+=====================  ========================================================
+Register               Contents, loaded at the edge given
+=====================  ========================================================
+event_q                selected strobes of edge n, at n
+edge_q                 e(n) and its counted flag, at n + 2
+trigger_line_q         edge n in stage i, at n + 3 + i (i = 0 to Delta - 1)
+trigger_q              edge n, at n + Delta + 3
+window_ra_q            R+A gate sum of edge n, at n + Delta + 3
+window_a_q             A gate sum of edge n, at n + Delta + 3
+update_q               events and multiplicities of edge n, at n + Delta + 4
+bin_ra_q, bin_a_q      bin indices of edge n, at n + Delta + 4
+=====================  ========================================================
+
+A read of a bin goes to its array in the cycle of the request, and the
+array's response is registered once more. Totals and START_TS, and every bin
+and total while CLEARING (which reads 0), are answered in the cycle after the
+request.
+
+Each histogram is a cm_msr_bins, a read-modify-write pipeline of three stages
+around its cm_ram_1r1w. The stages of an update sampled at edge k are listed
+in the following table.
+
+=====================  ========================================================
+Register               Contents, loaded at the edge given
+=====================  ========================================================
+read_q                 bin, events and forwarded events, at k (RAM read at k)
+add_q, word_q          addend and the RAM word, at k + 1
+write_q                saturated sum, at k + 2 (RAM write at k + 3)
+=====================  ========================================================
+
+The word read for an update lacks the updates of the three edges before it.
+Instead of a 48-bit sum, each of them that hits the same bin adds its events
+to the update's addend, which is 7 bits wide. The update of the third edge
+before has left the pipeline by the add stage, so it is matched as the update
+enters. Because every addend is positive, one clamp of the merged sum gives
+the same value and saturation as separate adds. An update without events is
+dropped at the input, because the carry of an earlier clamp on its bin would
+otherwise flag it. After reset or clear_i the sweep waits until the pipeline
+is empty and then writes 0 to one bin per cycle for 64 cycles.
+
+A host read uses the read port in the first cycle after its request in which
+no update enters. Its RAM word is loaded into word_q, which no update needs at
+that edge, and rdata_valid_o is high while word_q drives it on rdata_o. A read
+sampled at edge j is answered at edge j + 3 at the earliest, and the value
+answered at edge r holds every update sampled up to edge r - 6 and none after
+it.
+
+cm_msr_totals registers the products of e(n) with R+A(n) and A(n), 21 bits
+each, at the edge that samples the update, and total_q takes the four
+saturating sums at the next edge. A clear zeroes total_q and drops the update
+in flight. Every 48-bit add starts from registers and ends in one, and the
+products take a cycle of their own.
 
 6 Memories
 ==========

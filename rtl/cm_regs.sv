@@ -40,6 +40,13 @@ module cm_regs
     output model_access_t                  regs_tree_model_o,
     input  logic                           tree_regs_model_ready_i,
     input  logic          [APB_DATA_W-1:0] tree_regs_model_rdata_i,
+    output msr_read_t                      regs_msr_read_o,
+    input  msr_rdata_t                     msr_regs_rdata_i,
+
+    // Multiplicity analyzer
+    output msr_cfg_t     regs_msr_cfg_o,
+    output msr_command_t regs_msr_command_o,
+    input  msr_status_t  msr_regs_status_i,
 
     // Status and event pulses
     input logic          [     TS_W-1:0] time_regs_ts_i,
@@ -72,8 +79,8 @@ module cm_regs
   // Constants
   // ==========================================================================
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_5344;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0003_0000;
-  localparam int unsigned IRQ_W = 14;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0004_0000;
+  localparam int unsigned IRQ_W = 15;
   localparam int unsigned LMIN_W = LATENCY_W + 1;
   localparam int unsigned NUM_RINGS = 2;
 
@@ -129,7 +136,8 @@ module cm_regs
     IRQ_FAB_DROP        = 10,
     IRQ_HIST_DROP       = 11,
     IRQ_LOSS            = 12,
-    IRQ_BANK_DRAINED    = 13
+    IRQ_BANK_DRAINED    = 13,
+    IRQ_MSR_DONE        = 14
   } irq_bit_e;
 
   // ==========================================================================
@@ -150,6 +158,7 @@ module cm_regs
   logic                  check_cfg_error;
   logic                  check_model;
   logic                  check_hist;
+  logic                  check_msr;
   logic                  bank_select;
 
   cm_regs_apb u_apb (
@@ -179,12 +188,15 @@ module cm_regs
       .check_cfg_error_i      (check_cfg_error),
       .check_model_i          (check_model),
       .check_hist_i           (check_hist),
+      .check_msr_i            (check_msr),
       .model_bank_i           (bank_select),
       .regs_tree_model_o      (regs_tree_model_o),
       .tree_regs_model_ready_i(tree_regs_model_ready_i),
       .tree_regs_model_rdata_i(tree_regs_model_rdata_i),
       .regs_hist_read_o       (regs_hist_read_o),
-      .hist_regs_rdata_i      (hist_regs_rdata_i)
+      .hist_regs_rdata_i      (hist_regs_rdata_i),
+      .regs_msr_read_o        (regs_msr_read_o),
+      .msr_regs_rdata_i       (msr_regs_rdata_i)
   );
 
   // APB protection is accepted and ignored
@@ -200,9 +212,15 @@ module cm_regs
   logic                        in_channel;
   logic                        in_hist;
   logic                        in_model;
+  logic                        in_msr;
+  logic                        in_window;
   logic                        global_mapped;
   logic                        ring_mapped;
   logic                        model_mapped;
+  logic                        msr_hit;
+  logic                        msr_mapped;
+  logic                        window_mapped;
+  logic                        window_high;
   logic                        mapped;
   global_reg_e                 global_reg;
   logic                        ring_select;
@@ -217,6 +235,8 @@ module cm_regs
   assign in_channel = (request_addr[15:10] == 6'h01);
   assign in_hist = (request_addr[15:14] == 2'b01);
   assign in_model = request_addr[15];
+  assign in_msr = (request_addr[15:8] == 8'h02);
+  assign in_window = (request_addr[15:11] == 5'b00001);
 
   assign global_reg = global_reg_e'(request_addr[7:2]);
   assign ring_select = request_addr[6];
@@ -224,13 +244,16 @@ module cm_regs
   assign channel_select = request_addr[9:6];
   assign channel_offset = request_addr[5:2];
   assign model_word = request_addr[8:2];
+  assign window_high = request_addr[2];
 
   assign global_mapped = in_global && (request_addr[7:2] <= 6'(G_BASE_SCORE_3));
   assign ring_mapped = in_ring && !request_addr[5];
   assign model_mapped   = in_model && ((model_word < 7'd63) ||
                                        ((model_word >= 7'd64) && (model_word < 7'd96)));
+  assign msr_mapped = in_msr && msr_hit;
+  assign window_mapped = in_window && (request_addr[3+:MSR_RESULT_W] < MSR_RESULT_W'(MSR_RESULTS));
   assign mapped         = aligned && (global_mapped || ring_mapped || in_channel || in_hist ||
-                                      model_mapped);
+                                      model_mapped || msr_mapped || window_mapped);
 
   // ==========================================================================
   // Merged write word
@@ -372,98 +395,53 @@ module cm_regs
   // ==========================================================================
   // Global counters
   // ==========================================================================
-  logic [COUNTER_W-1:0] engine_busy;
-  logic [COUNTER_W-1:0] engine_cycles;
-  logic [COUNTER_W-1:0] late_count;
-  logic [COUNTER_W-1:0] fab_drop_event;
-  logic [COUNTER_W-1:0] fab_drop_wave;
-  logic [COUNTER_W-1:0] fab_drop_hist;
-  logic [COUNTER_W-1:0] hist_drops;
-  logic [         15:0] wait_max_q;
-  logic                 engine_clear;
+  logic                  counter_hit;
+  logic [APB_DATA_W-1:0] counter_rdata;
 
-  assign engine_clear = global_commit &&
-                        ((global_reg == G_ENGINE_BUSY) || (global_reg == G_ENGINE_CYCLES));
-
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_engine_busy (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(engine_clear),
-      .count_i(arb_regs_stat_i.issue),
-      .value_o(engine_busy)
+  cm_regs_global_counters u_counters (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .offset_i             (request_addr[7:2]),
+      .commit_i             (global_commit),
+      .hit_o                (counter_hit),
+      .rdata_o              (counter_rdata),
+      .arb_regs_stat_i      (arb_regs_stat_i),
+      .rel_regs_late_i      (rel_regs_late_i),
+      .fab_regs_drop_event_i(fab_regs_drop_event_i),
+      .fab_regs_drop_wave_i (fab_regs_drop_wave_i),
+      .fab_regs_drop_hist_i (fab_regs_drop_hist_i),
+      .hist_regs_drop_i     (hist_regs_drop_i)
   );
 
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_engine_cycles (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(engine_clear),
-      .count_i(1'b1),
-      .value_o(engine_cycles)
-  );
+  // ==========================================================================
+  // Multiplicity analyzer
+  // ==========================================================================
+  logic                              msr_commit;
+  logic [            APB_DATA_W-1:0] msr_rdata;
+  logic                              msr_read_only;
+  logic                              msr_refuse;
+  logic [MSR_VALUE_W-APB_DATA_W-1:0] msr_snapshot;
+  logic                              msr_done;
 
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_late_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(global_commit && (global_reg == G_LATE_COUNT)),
-      .count_i(rel_regs_late_i),
-      .value_o(late_count)
-  );
+  assign msr_commit = commit && in_msr;
 
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_fab_drop_event (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(global_commit && (global_reg == G_FAB_DROP_EVENT)),
-      .count_i(fab_regs_drop_event_i),
-      .value_o(fab_drop_event)
+  cm_regs_msr u_msr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .offset_i   (request_addr[7:2]),
+      .commit_i   (msr_commit),
+      .wdata_i    (merged),
+      .hit_o      (msr_hit),
+      .rdata_o    (msr_rdata),
+      .read_only_o(msr_read_only),
+      .refuse_o   (msr_refuse),
+      .status_i   (msr_regs_status_i),
+      .rdata_i    (msr_regs_rdata_i),
+      .snapshot_o (msr_snapshot),
+      .cfg_o      (regs_msr_cfg_o),
+      .command_o  (regs_msr_command_o),
+      .done_o     (msr_done)
   );
-
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_fab_drop_wave (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(global_commit && (global_reg == G_FAB_DROP_WAVE)),
-      .count_i(fab_regs_drop_wave_i),
-      .value_o(fab_drop_wave)
-  );
-
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_fab_drop_hist (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(global_commit && (global_reg == G_FAB_DROP_HIST)),
-      .count_i(fab_regs_drop_hist_i),
-      .value_o(fab_drop_hist)
-  );
-
-  cm_regs_counter #(
-      .WIDTH(COUNTER_W)
-  ) u_hist_drops (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(global_commit && (global_reg == G_HIST_DROPS)),
-      .count_i(hist_regs_drop_i),
-      .value_o(hist_drops)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_max_q <= '0;
-    end else if (global_commit && (global_reg == G_WAIT_MAX)) begin
-      wait_max_q <= '0;
-    end else if (arb_regs_stat_i.grant && (arb_regs_stat_i.wait_cycles > wait_max_q)) begin
-      wait_max_q <= arb_regs_stat_i.wait_cycles;
-    end
-  end
 
   // ==========================================================================
   // Channels
@@ -618,6 +596,7 @@ module cm_regs
     irq_cause[IRQ_HIST_DROP] = hist_regs_drop_i;
     irq_cause[IRQ_LOSS] = |front_regs_loss_i;
     irq_cause[IRQ_BANK_DRAINED] = bank_drained;
+    irq_cause[IRQ_MSR_DONE] = msr_done;
   end
 
   assign irq_clear = (global_commit && (global_reg == G_IRQ_STATUS)) ? set_bits[IRQ_W-1:0] : '0;
@@ -660,25 +639,18 @@ module cm_regs
   always_comb begin
     global_word = '0;
     unique case (global_reg)
-      G_ID:             global_word = ID_VALUE;
-      G_VERSION:        global_word = VERSION_VALUE;
-      G_CTRL:           global_word[0] = run_q;
-      G_STATUS:         global_word = status_word;
-      G_LATENCY:        global_word[LATENCY_W-1:0] = latency_q;
-      G_LATENCY_MIN:    global_word[LMIN_W-1:0] = latency_min;
-      G_SYNC_LO:        global_word = sync_value_q[31:0];
-      G_SYNC_HI:        global_word[TS_W-33:0] = sync_value_q[TS_W-1:32];
-      G_TS_LO:          global_word = time_regs_ts_i[31:0];
-      G_TS_HI:          global_word[TS_W-33:0] = ts_high_q;
-      G_IRQ_STATUS:     global_word[IRQ_W-1:0] = irq_status_q;
-      G_IRQ_ENABLE:     global_word[IRQ_W-1:0] = irq_enable_q;
-      G_ENGINE_BUSY:    global_word = engine_busy;
-      G_ENGINE_CYCLES:  global_word = engine_cycles;
-      G_WAIT_MAX:       global_word[15:0] = wait_max_q;
-      G_LATE_COUNT:     global_word = late_count;
-      G_FAB_DROP_EVENT: global_word = fab_drop_event;
-      G_FAB_DROP_WAVE:  global_word = fab_drop_wave;
-      G_FAB_DROP_HIST:  global_word = fab_drop_hist;
+      G_ID:          global_word = ID_VALUE;
+      G_VERSION:     global_word = VERSION_VALUE;
+      G_CTRL:        global_word[0] = run_q;
+      G_STATUS:      global_word = status_word;
+      G_LATENCY:     global_word[LATENCY_W-1:0] = latency_q;
+      G_LATENCY_MIN: global_word[LMIN_W-1:0] = latency_min;
+      G_SYNC_LO:     global_word = sync_value_q[31:0];
+      G_SYNC_HI:     global_word[TS_W-33:0] = sync_value_q[TS_W-1:32];
+      G_TS_LO:       global_word = time_regs_ts_i[31:0];
+      G_TS_HI:       global_word[TS_W-33:0] = ts_high_q;
+      G_IRQ_STATUS:  global_word[IRQ_W-1:0] = irq_status_q;
+      G_IRQ_ENABLE:  global_word[IRQ_W-1:0] = irq_enable_q;
       G_HIST_CTRL: begin
         global_word[0] = hist_clear_q || hist_regs_clearing_i;
         global_word[4] = hist_bank_q;
@@ -691,8 +663,7 @@ module cm_regs
         global_word[FEATURE_W-1:0] = hist_cfg_q.energy_offset;
         global_word[28:24]         = hist_cfg_q.energy_shift;
       end
-      G_HIST_DROPS:     global_word = hist_drops;
-      default:          global_word = bank_rdata;
+      default:       global_word = counter_hit ? counter_rdata : bank_rdata;
     endcase
   end
 
@@ -704,6 +675,10 @@ module cm_regs
       read_word = ring_rdata[ring_select];
     end else if (in_channel) begin
       read_word = channel_rdata[channel_select];
+    end else if (in_msr) begin
+      read_word = msr_rdata;
+    end else if (in_window && window_high) begin
+      read_word = APB_DATA_W'(msr_snapshot);
     end
   end
 
@@ -755,7 +730,9 @@ module cm_regs
       read_only   = channel_read_only[channel_select];
       idle_only   = channel_idle_only[channel_select];
       range_error = channel_range_error[channel_select];
-    end else if (in_hist) begin
+    end else if (in_msr) begin
+      read_only = msr_read_only;
+    end else if (in_hist || in_window) begin
       read_only = 1'b1;
     end else if (in_model) begin
       range_error = !request_full;
@@ -769,7 +746,8 @@ module cm_regs
   logic window_read_refused;
 
   assign page_write = (in_channel && channel_page[channel_select]) || in_model;
-  assign refuse = (in_global && bank_hit && bank_refuse) || (page_write && !page_write_ok);
+  assign refuse = (in_global && bank_hit && bank_refuse) || (page_write && !page_write_ok) ||
+                  (in_msr && msr_refuse);
   assign window_read_refused = in_model && !request_write && !window_read_ok;
 
   assign check_cfg_error = mapped && request_write && !read_only &&
@@ -780,5 +758,6 @@ module cm_regs
                       ((global_reg == G_CTRL) || (global_reg == G_LATENCY));
   assign check_model = in_model;
   assign check_hist = in_hist && !request_write;
+  assign check_msr = in_window && !request_write && !window_high;
 
 endmodule

@@ -37,6 +37,7 @@ module cm_regs_apb
     input logic check_cfg_error_i,
     input logic check_model_i,
     input logic check_hist_i,
+    input logic check_msr_i,
 
     // Windows
     input  logic                           model_bank_i,
@@ -44,7 +45,9 @@ module cm_regs_apb
     input  logic                           tree_regs_model_ready_i,
     input  logic          [APB_DATA_W-1:0] tree_regs_model_rdata_i,
     output hist_read_t                     regs_hist_read_o,
-    input  hist_rdata_t                    hist_regs_rdata_i
+    input  hist_rdata_t                    hist_regs_rdata_i,
+    output msr_read_t                      regs_msr_read_o,
+    input  msr_rdata_t                     msr_regs_rdata_i
 );
 
   localparam int unsigned STRB_W = APB_DATA_W / 8;
@@ -59,6 +62,7 @@ module cm_regs_apb
     APB_CHECK,
     APB_MODEL,
     APB_HIST,
+    APB_MSR,
     APB_RESPOND
   } apb_state_e;
 
@@ -92,12 +96,15 @@ module cm_regs_apb
           state_d = APB_MODEL;
         end else if (check_hist_i) begin
           state_d = APB_HIST;
+        end else if (check_msr_i) begin
+          state_d = APB_MSR;
         end else begin
           state_d = APB_RESPOND;
         end
       end
       APB_MODEL:   if (tree_regs_model_ready_i) state_d = APB_RESPOND;
       APB_HIST:    if (hist_regs_rdata_i.valid) state_d = APB_RESPOND;
+      APB_MSR:     if (msr_regs_rdata_i.valid) state_d = APB_RESPOND;
       APB_RESPOND: state_d = APB_IDLE;
       default:     state_d = APB_IDLE;
     endcase
@@ -175,11 +182,16 @@ module cm_regs_apb
   // ==========================================================================
   model_access_t model_q;
   hist_read_t    hist_read_q;
+  msr_read_t     msr_read_q;
   logic          model_go;
   logic          hist_go;
+  logic          msr_go;
+  logic          window_wait;
 
   assign model_go = check_done && !check_error_i && check_model_i;
-  assign hist_go  = check_done && !check_error_i && !check_model_i && check_hist_i;
+  assign hist_go = check_done && !check_error_i && !check_model_i && check_hist_i;
+  assign msr_go = check_done && !check_error_i && !check_model_i && !check_hist_i && check_msr_i;
+  assign window_wait = check_model_i || check_hist_i || check_msr_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,8 +220,19 @@ module cm_regs_apb
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msr_read_q <= '0;
+    end else if (msr_go) begin
+      msr_read_q <= '{valid: 1'b1, result: addr_q[3+:MSR_RESULT_W]};
+    end else begin
+      msr_read_q.valid <= 1'b0;
+    end
+  end
+
   assign regs_tree_model_o = model_q;
   assign regs_hist_read_o  = hist_read_q;
+  assign regs_msr_read_o   = msr_read_q;
 
   // ==========================================================================
   // Response
@@ -231,7 +254,7 @@ module cm_regs_apb
       prdata_q  <= '0;
     end else begin
       pready_q <= (state_d == APB_RESPOND);
-      if (check_done && (check_error_i || !(check_model_i || check_hist_i))) begin
+      if (check_done && (check_error_i || !window_wait)) begin
         pslverr_q <= check_error_i;
         prdata_q  <= (check_error_i || write_q) ? '0 : current_q;
       end else if (state_q == APB_MODEL && tree_regs_model_ready_i) begin
@@ -240,6 +263,9 @@ module cm_regs_apb
       end else if (state_q == APB_HIST && hist_regs_rdata_i.valid) begin
         pslverr_q <= 1'b0;
         prdata_q  <= APB_DATA_W'(hist_regs_rdata_i.data);
+      end else if (state_q == APB_MSR && msr_regs_rdata_i.valid) begin
+        pslverr_q <= 1'b0;
+        prdata_q  <= msr_regs_rdata_i.data[APB_DATA_W-1:0];
       end else if (state_q == APB_RESPOND) begin
         pslverr_q <= 1'b0;
         prdata_q  <= '0;

@@ -29,3 +29,9 @@ rtl/cm_regs_ring.sv
 rtl/cm_regs_calc.sv
 rtl/cm_regs_apb.sv
 rtl/cm_regs_bank.sv
+rtl/cm_regs_msr.sv
+rtl/cm_regs_global_counters.sv
+rtl/cm_msr.sv
+rtl/cm_msr_history.sv
+rtl/cm_msr_bins.sv
+rtl/cm_msr_totals.sv

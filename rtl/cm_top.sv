@@ -86,6 +86,11 @@ module cm_top
   model_access_t                                        regs_tree_model;
   logic                                                 tree_regs_model_ready;
   logic             [  APB_DATA_W-1:0]                  tree_regs_model_rdata;
+  msr_cfg_t                                             regs_msr_cfg;
+  msr_command_t                                         regs_msr_command;
+  msr_read_t                                            regs_msr_read;
+  msr_rdata_t                                           msr_regs_rdata;
+  msr_status_t                                          msr_regs_status;
 
   channel_mask_t                                        adc_regs_overrun;
   channel_mask_t                                        adc_regs_underrun;
@@ -280,6 +285,24 @@ module cm_top
   );
 
   // ==========================================================================
+  // Multiplicity analyzer
+  // ==========================================================================
+  cm_msr u_msr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .rel_msr_neutron_i  (decision_neutron_o),
+      .rel_msr_gamma_i    (decision_gamma_o),
+      .rel_msr_pileup_i   (decision_pileup_o),
+      .rel_msr_saturated_i(decision_saturated_o),
+      .time_msr_ts_i      (time_all_ts),
+      .regs_msr_cfg_i     (regs_msr_cfg),
+      .regs_msr_command_i (regs_msr_command),
+      .regs_msr_read_i    (regs_msr_read),
+      .msr_regs_rdata_o   (msr_regs_rdata),
+      .msr_regs_status_o  (msr_regs_status)
+  );
+
+  // ==========================================================================
   // DMA
   // ==========================================================================
   cm_dma u_dma (
@@ -351,6 +374,11 @@ module cm_top
       .regs_tree_model_o      (regs_tree_model),
       .tree_regs_model_ready_i(tree_regs_model_ready),
       .tree_regs_model_rdata_i(tree_regs_model_rdata),
+      .regs_msr_read_o        (regs_msr_read),
+      .msr_regs_rdata_i       (msr_regs_rdata),
+      .regs_msr_cfg_o         (regs_msr_cfg),
+      .regs_msr_command_o     (regs_msr_command),
+      .msr_regs_status_i      (msr_regs_status),
       .time_regs_ts_i         (time_all_ts),
       .time_regs_cycle_i      (time_all_cycle),
       .adc_regs_overrun_i     (adc_regs_overrun),

@@ -48,7 +48,7 @@
 #define CM_BASE_SCORE_3            0x0088u
 
 #define CM_ID_VALUE                0x43505344u
-#define CM_VERSION_VALUE           0x00030000u
+#define CM_VERSION_VALUE           0x00040000u
 
 #define CM_CTRL_RUN_SHIFT          0
 #define CM_CTRL_RUN_MASK           0x00000001u
@@ -154,6 +154,91 @@
 #define CM_BANK_DRAINING           2u
 
 /* ============================================================================
+ * Multiplicity analyzer
+ * ============================================================================ */
+#define CM_MSR_CTRL                0x0200u
+#define CM_MSR_STATUS              0x0204u
+#define CM_MSR_SELECT              0x0208u
+#define CM_MSR_GATE                0x020Cu
+#define CM_MSR_DELAY               0x0210u
+#define CM_MSR_COUNT_LO            0x0214u
+#define CM_MSR_COUNT_HI            0x0218u
+
+/* Commands act when written 1, one at a time, and MSR_CTRL reads 0 */
+#define CM_MSR_CTRL_START_SHIFT    0
+#define CM_MSR_CTRL_START_MASK     0x00000001u
+#define CM_MSR_CTRL_STOP_SHIFT     1
+#define CM_MSR_CTRL_STOP_MASK      0x00000002u
+#define CM_MSR_CTRL_CLEAR_SHIFT    2
+#define CM_MSR_CTRL_CLEAR_MASK     0x00000004u
+
+#define CM_MSR_STATUS_BUSY_SHIFT      0
+#define CM_MSR_STATUS_BUSY_MASK       0x00000001u
+#define CM_MSR_STATUS_CLEARING_SHIFT  1
+#define CM_MSR_STATUS_CLEARING_MASK   0x00000002u
+#define CM_MSR_STATUS_FILLING_SHIFT   2
+#define CM_MSR_STATUS_FILLING_MASK    0x00000004u
+#define CM_MSR_STATUS_COUNTING_SHIFT  3
+#define CM_MSR_STATUS_COUNTING_MASK   0x00000008u
+#define CM_MSR_STATUS_DRAINING_SHIFT  4
+#define CM_MSR_STATUS_DRAINING_MASK   0x00000010u
+#define CM_MSR_STATUS_DONE_SHIFT      8
+#define CM_MSR_STATUS_DONE_MASK       0x00000100u
+#define CM_MSR_STATUS_SATURATED_SHIFT 9
+#define CM_MSR_STATUS_SATURATED_MASK  0x00000200u
+
+/* Channel c is bit c of CHANNELS, decision class code d bit d of CLASSES */
+#define CM_MSR_SELECT_CHANNELS_SHIFT  0
+#define CM_MSR_SELECT_CHANNELS_MASK   0x0000FFFFu
+#define CM_MSR_SELECT_CLASSES_SHIFT   16
+#define CM_MSR_SELECT_CLASSES_MASK    0x000F0000u
+
+#define CM_MSR_GATE_P_SHIFT        0
+#define CM_MSR_GATE_P_MASK         0x000003FFu
+#define CM_MSR_GATE_G_SHIFT        16
+#define CM_MSR_GATE_G_MASK         0x0FFF0000u
+#define CM_MSR_GATE_P_MAX          1023u
+#define CM_MSR_GATE_G_MIN          1u
+#define CM_MSR_GATE_G_MAX          4095u
+
+/* D runs from P + G to the maximum */
+#define CM_MSR_DELAY_D_SHIFT       0
+#define CM_MSR_DELAY_D_MASK        0x00001FFFu
+#define CM_MSR_DELAY_D_MAX         8191u
+
+#define CM_MSR_COUNT_HI_SHIFT      0
+#define CM_MSR_COUNT_HI_MASK       0x0000FFFFu
+
+/* Reset values */
+#define CM_MSR_STATUS_RESET        0x00000003u
+#define CM_MSR_SELECT_RESET        0x0002FFFFu
+#define CM_MSR_GATE_RESET          0x00400008u
+#define CM_MSR_DELAY_RESET         0x00000800u
+
+/* Edges from a run's end edge to IDLE, and from a clear to IDLE */
+#define CM_MSR_DRAIN_EDGES         48u
+#define CM_MSR_CLEAR_EDGES         80u
+
+/* Analyzer window. A low-word read captures all 48 bits of its result, and
+ * a high-word read returns bits 47:32 of the last capture. */
+#define CM_MSR_WINDOW              0x0800u
+#define CM_MSR_RESULT_STRIDE       8u
+#define CM_MSR_RESULT_LO(r)        (CM_MSR_WINDOW + CM_MSR_RESULT_STRIDE * (unsigned)(r))
+#define CM_MSR_RESULT_HI(r)        (CM_MSR_RESULT_LO(r) + 4u)
+#define CM_MSR_RESULT_HI_MASK      0x0000FFFFu
+#define CM_MSR_RESULT_MAX          0xFFFFFFFFFFFFull
+
+#define CM_MSR_BINS                64u
+#define CM_MSR_RESULT_RA(bin)      (0u + (unsigned)(bin))
+#define CM_MSR_RESULT_A(bin)       (64u + (unsigned)(bin))
+#define CM_MSR_RESULT_TRIGGERS     128u
+#define CM_MSR_RESULT_RA_SUM       129u
+#define CM_MSR_RESULT_A_SUM        130u
+#define CM_MSR_RESULT_EDGES        131u
+#define CM_MSR_RESULT_START_TS     132u
+#define CM_MSR_RESULTS             133u
+
+/* ============================================================================
  * Interrupt causes (IRQ_STATUS and IRQ_ENABLE)
  * ============================================================================ */
 #define CM_IRQ_CFG_ERROR           0
@@ -170,9 +255,10 @@
 #define CM_IRQ_HIST_DROP           11
 #define CM_IRQ_LOSS                12
 #define CM_IRQ_BANK_DRAINED        13
-#define CM_IRQ_COUNT               14
+#define CM_IRQ_MSR_DONE            14
+#define CM_IRQ_COUNT               15
 #define CM_IRQ_BIT(cause)          (1u << (cause))
-#define CM_IRQ_ALL_MASK            0x00003FFFu
+#define CM_IRQ_ALL_MASK            0x00007FFFu
 
 /* ============================================================================
  * Ring registers

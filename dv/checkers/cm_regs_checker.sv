@@ -1,5 +1,5 @@
 // ============================================================================
-// cm_regs_checker.sv : APB4, window, latency and model bank assertions
+// cm_regs_checker.sv : APB4, window, latency, bank and analyzer assertions
 // ============================================================================
 
 module cm_regs_checker
@@ -43,7 +43,15 @@ module cm_regs_checker
     input logic         [   NUM_BANKS-1:0][TREE_COUNT_W-1:0] tree_count,
     input base_scores_t [   NUM_BANKS-1:0]                   base_score,
     input logic         [   NUM_BANKS-1:0][ MODEL_CLASS_W:0] class_count,
-    input class_map_t   [   NUM_BANKS-1:0]                   class_map
+    input class_map_t   [   NUM_BANKS-1:0]                   class_map,
+
+    // Multiplicity analyzer
+    input msr_read_t    msr_read,
+    input msr_rdata_t   msr_rdata,
+    input msr_command_t msr_command,
+    input logic         msr_busy,
+    input logic         msr_done_event,
+    input logic         msr_done_cause
 );
 
   localparam int unsigned TRANSFER_BOUND = 64;
@@ -108,7 +116,9 @@ module cm_regs_checker
   assert property (pready_o && !pwrite_i |-> !$isunknown(prdata_o));
 
   assert_outputs_known :
-  assert property (!$isunknown({pready_o, pslverr_o, irq_o, model_valid, hist_read_valid}));
+  assert property (!$isunknown(
+      {pready_o, pslverr_o, irq_o, model_valid, hist_read_valid, msr_read.valid, msr_command}
+  ));
 
   int unsigned transfer_wait;
 
@@ -145,6 +155,61 @@ module cm_regs_checker
 
   assert_hist_in_read :
   assert property (hist_read_valid |-> psel_i && penable_i && !pwrite_i);
+
+  // ==========================================================================
+  // Analyzer window
+  // ==========================================================================
+  localparam logic [APB_ADDR_W-1:0] MSR_WINDOW = APB_ADDR_W'('h0800);
+
+  logic msr_outstanding;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msr_outstanding <= 1'b0;
+    end else if (msr_read.valid && !msr_rdata.valid) begin
+      msr_outstanding <= 1'b1;
+    end else if (msr_rdata.valid) begin
+      msr_outstanding <= 1'b0;
+    end
+  end
+
+  assert_msr_read_one_cycle :
+  assert property (msr_read.valid |=> !msr_read.valid);
+
+  assert_msr_read_low_word :
+  assert property (msr_read.valid |-> psel_i && penable_i && !pwrite_i &&
+                   paddr_i == MSR_WINDOW + APB_ADDR_W'(8 * msr_read.result));
+
+  assert_msr_read_result :
+  assert property (msr_read.valid |-> msr_read.result < MSR_RESULT_W'(MSR_RESULTS));
+
+  assert_msr_read_single :
+  assert property (msr_read.valid |-> !msr_outstanding);
+
+  assert_msr_response_requested :
+  assert property (msr_rdata.valid |-> msr_outstanding || msr_read.valid);
+
+  assert_msr_response_returned :
+  assert property (msr_rdata.valid |=> pready_o && !pslverr_o && prdata_o == $past(
+      msr_rdata.data[APB_DATA_W-1:0]
+  ));
+
+  // ==========================================================================
+  // Analyzer commands
+  // ==========================================================================
+  // The status beside a command pulse shows the state of the write's
+  // completion edge, which no command can have changed since its check
+  assert_msr_one_command :
+  assert property ($onehot0(msr_command));
+
+  assert_msr_command_one_cycle :
+  assert property (|msr_command |=> !(|msr_command));
+
+  assert_msr_no_command_while_busy :
+  assert property (msr_command.start || msr_command.clear |-> !msr_busy);
+
+  assert_msr_done_cause :
+  assert property (msr_done_event |=> msr_done_cause);
 
   // ==========================================================================
   // Latency computation
@@ -362,5 +427,11 @@ bind cm_regs cm_regs_checker u_cm_regs_checker (
     .tree_count     (u_bank.tree_count_q),
     .base_score     (u_bank.base_score_q),
     .class_count    (u_bank.class_count_q),
-    .class_map      (u_bank.class_map_q)
+    .class_map      (u_bank.class_map_q),
+    .msr_read       (regs_msr_read_o),
+    .msr_rdata      (msr_regs_rdata_i),
+    .msr_command    (regs_msr_command_o),
+    .msr_busy       (msr_regs_status_i.busy),
+    .msr_done_event (msr_regs_status_i.done_event),
+    .msr_done_cause (irq_status_q[14])
 );
