@@ -7,6 +7,7 @@
 
 #include "cm_model.h"
 #include "cm_model_int.h"
+#include "cm_model_msr.h"
 
 // ============================================================================
 // Queues
@@ -160,6 +161,12 @@ typedef struct {
   uint8_t  hist_plus[CMM_HIST_BINS];
   int64_t  filter_edge;
   int64_t  clear_until;
+
+  // Analyzer runs already raised as MSR_DONE, and the window's high-word
+  // snapshot taken by the last low-word read
+  int      msr_done_seen;
+  uint64_t msr_snapshot;
+  int      msr_snapshot_known;
 } model_t;
 
 static model_t model;
@@ -245,7 +252,14 @@ enum {
 #define IRQ_LATE      0x008u
 #define IRQ_FAB_DROP  0x400u
 #define IRQ_BANK_DRAINED 0x2000u
-#define IRQ_CAUSES    0x3FFFu
+#define IRQ_MSR_DONE  0x4000u
+#define IRQ_CAUSES    0x7FFFu
+
+// Analyzer registers and window
+#define MSR_REG_FIRST    0x0200
+#define MSR_REG_END      0x021C
+#define MSR_WINDOW_FIRST 0x0800
+#define MSR_WINDOW_END   0x0C28
 
 // ============================================================================
 // Queues
@@ -951,6 +965,7 @@ void cm_model_reset(void) {
   cmm_front_reset();
   cmm_class_reset();
   wave_reset();
+  cm_msr_reset();
   if (ratio_log) {
     fflush(ratio_log);
   }
@@ -983,6 +998,95 @@ void cm_model_reset(void) {
   model.last_channel = CMM_CHANNELS - 1;
   model.last_decide  = -CMM_NEVER / 2;
   model.clear_until  = CMM_CLEAR_CYCLES;
+  model.msr_snapshot_known = 1;
+}
+
+// ============================================================================
+// Multiplicity analyzer
+// ============================================================================
+// MSR_DONE for every run whose edge u + 48 the testbench has given
+static void msr_irq_sync(void) {
+  int done = cm_msr_done_count();
+
+  if (done > model.msr_done_seen) {
+    model.irq_status |= IRQ_MSR_DONE;
+    model.msr_done_seen = done;
+  }
+}
+
+// The cause sets its bit at u + 49, so a run whose bit sets at or after the
+// clearing write's edge raises it again
+static void msr_irq_cleared(int64_t edge) {
+  int64_t n0, c0, u;
+  int     runs;
+
+  cm_msr_run(&n0, &c0, &u, &runs);
+  if (u >= 0 && u + 49 >= edge && u + 48 <= cm_msr_last_edge()) {
+    model.msr_done_seen--;
+  }
+}
+
+static int msr_write(int addr, uint32_t data, int strb, int64_t edge) {
+  int error = cm_msr_write(addr, data, strb, edge, edge - 2);
+
+  if (error && cm_msr_cfg_error()) {
+    model.irq_status |= IRQ_CFG_ERROR;
+  }
+  return error;
+}
+
+// The edges a read completing at the next analyzer edge can sample
+#define MSR_READ_SPAN 8
+
+// SATURATED can follow its update by as much as the drain
+#define MSR_SATURATED_SPAN (MSR_READ_SPAN + 64 + 48)
+
+static int msr_idle_now(void) {
+  int64_t last = cm_msr_last_edge();
+
+  return last >= 0 && cm_msr_busy_window(last + 1 - MSR_READ_SPAN, last + 1) == 0;
+}
+
+static int msr_status_read(uint32_t *data) {
+  int64_t last = cm_msr_last_edge();
+  int64_t edge;
+
+  *data = cm_msr_status(last + 1);
+  if (last < 0) {
+    return 0;
+  }
+  for (edge = last + 1 - MSR_SATURATED_SPAN; edge <= last; edge++) {
+    uint32_t each = cm_msr_status(edge);
+    uint32_t mask = edge > last - MSR_READ_SPAN ? ~0u : 0x200u;
+    if ((each ^ *data) & mask) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+// A low word captures the whole result, which is known only while IDLE
+static int msr_window_read(int addr, uint32_t *data) {
+  int      result = (addr - MSR_WINDOW_FIRST) >> 3;
+  uint64_t value;
+
+  if (addr & 4) {
+    *data = model.msr_snapshot_known ? (uint32_t)(model.msr_snapshot >> 32) : 0;
+    return model.msr_snapshot_known;
+  }
+  model.msr_snapshot_known = msr_idle_now();
+  value                    = model.msr_snapshot_known ? cm_msr_result(result) : 0;
+  model.msr_snapshot       = value;
+  *data                    = (uint32_t)value;
+  return model.msr_snapshot_known;
+}
+
+static int msr_register_read(int addr, uint32_t *data) {
+  if (addr == MSR_REG_FIRST + 4) {
+    return msr_status_read(data);
+  }
+  *data = cm_msr_register(addr);
+  return 1;
 }
 
 // ============================================================================
@@ -1205,6 +1309,9 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       if (merge(0, data, strb) & IRQ_BANK_DRAINED) {
         model.drained_clear = edge;
       }
+      if (merge(0, data, strb) & IRQ_MSR_DONE) {
+        msr_irq_cleared(edge);
+      }
       return 0;
 
     case REG_IRQ_ENABLE:
@@ -1425,6 +1532,7 @@ static int write_model_window(int offset, uint32_t data, int strb, int64_t edge,
 
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle) {
   addr &= 0xFFFF;
+  msr_irq_sync();
   if (idle) {
     idle_push(model.idle_seen, &model.idle_seen_count, edge);
   }
@@ -1442,6 +1550,9 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
   }
   if (addr >= 0x0100 && addr < 0x0180) {
     return write_ring((addr - 0x0100) >> 6, addr & 0x3F, data, strb);
+  }
+  if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
+    return msr_write(addr, data, strb, edge);
   }
   if (addr < 0x0100) {
     return write_global(addr, data, strb, edge, idle);
@@ -1470,6 +1581,12 @@ static int mapped(int addr) {
   }
   if (addr >= 0x0100 && addr < 0x0180) {
     return (addr & 0x3F) <= RING_DROPS;
+  }
+  if (addr >= MSR_WINDOW_FIRST && addr < MSR_WINDOW_END) {
+    return 1;
+  }
+  if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
+    return 1;
   }
   return addr <= REG_BASE_SCORE_3;
 }
@@ -1517,7 +1634,7 @@ static int swap_register_read(int offset, uint32_t *data) {
 static int read_global(int offset, uint32_t *data) {
   switch (offset) {
     case REG_ID:            *data = 0x43505344; return 1;
-    case REG_VERSION:       *data = 0x00030000; return 1;
+    case REG_VERSION:       *data = 0x00040000; return 1;
     case REG_CTRL:          *data = model.ctrl; return 1;
     case REG_LATENCY:       *data = model.latency; return 1;
     case REG_LATENCY_MIN:   *data = (uint32_t)latency_min(); return 1;
@@ -1574,6 +1691,7 @@ static int read_channel(int ch, int offset, uint32_t *data) {
 int cm_model_apb_read(int addr, uint32_t *data) {
   addr &= 0xFFFF;
   *data = 0;
+  msr_irq_sync();
   if (!mapped(addr)) {
     return 0;
   }
@@ -1592,8 +1710,14 @@ int cm_model_apb_read(int addr, uint32_t *data) {
     *data = model.hist[(addr - 0x4000) >> 2];
     return quiescent();
   }
-  if (addr >= 0x0400) {
+  if (addr >= MSR_WINDOW_FIRST && addr < MSR_WINDOW_END) {
+    return msr_window_read(addr, data);
+  }
+  if (addr >= 0x0400 && addr < 0x0800) {
     return read_channel((addr - 0x0400) >> 6, addr & 0x3F, data);
+  }
+  if (addr >= MSR_REG_FIRST) {
+    return msr_register_read(addr, data);
   }
   if (addr >= 0x0100) {
     return read_ring((addr - 0x0100) >> 6, addr & 0x3F, data);
@@ -1626,6 +1750,7 @@ void cm_model_advance(int64_t edge) {
   schedule(model.horizon);
   route(edge);
   wave_advance();
+  msr_irq_sync();
   model.edge = edge;
 }
 

@@ -55,6 +55,9 @@ uint32_t cm_msr_status(int64_t edge);
 // Register value (0x0200 to 0x0218) as read now. MSR_CTRL reads 0.
 uint32_t cm_msr_register(int addr);
 
+// Last edge given to cm_msr_edge, -1 before the first.
+int64_t cm_msr_last_edge(void);
+
 // ============================================================================
 // Results
 // ============================================================================

@@ -9,8 +9,8 @@ import subprocess
 import sys
 from pathlib import Path
 
-SOURCES = ["dv/model/cm_model_selftest.c", "dv/model/cm_model.c", "dv/model/cm_model_class.c",
-           "dv/model/cm_model_front.c"]
+SOURCES = ["dv/model/cm_model_selftest.c", "dv/model/cm_model.c", "dv/model/cm_model_msr.c",
+           "dv/model/cm_model_class.c", "dv/model/cm_model_front.c"]
 
 
 def main():

@@ -14,6 +14,7 @@ dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_tree_checker.sv
 dv/unit/tree/tb_cm_tree.sv
 dv/model/cm_model.c
+dv/model/cm_model_msr.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/model/cm_feature_vectors.c
