@@ -15,6 +15,7 @@
 #define PG_UNDER_FACTOR 4.0
 #define PG_TWO_PI       6.283185307179586
 #define PG_STEPS        64
+#define PG_NU_MAX       8
 
 // ============================================================================
 // State
@@ -61,6 +62,10 @@ typedef struct {
   pg_list_t active;
   pg_list_t truth;
 
+  // Burst pulses, kept sorted by start so that their sum does not depend on
+  // which channel drew the burst
+  pg_list_t burst;
+
   // DC steps, each a linear ramp that then stays
   int      step_count;
   double   step_start[PG_STEPS];
@@ -73,6 +78,39 @@ static unsigned     pg_seed;
 static int          pg_ready;
 
 // ============================================================================
+// Correlated source
+// ============================================================================
+// Spontaneous-fission prompt neutron multiplicity of Cf-252, P(nu) for nu = 0
+// to 8, from Holden and Zucker (1985) as tabulated in the Application Guide to
+// Neutron Multiplicity Counting (LA-13422-M). Its moments are nu-bar = 3.757
+// and <nu(nu-1)> = 11.96.
+static const double pg_nu_table[PG_NU_MAX + 1] = {
+    0.00209, 0.02621, 0.12620, 0.27520, 0.30180, 0.18460, 0.06680, 0.01500, 0.00210};
+
+typedef struct {
+  double start;
+  int    emitted;
+  int    detected;
+} pg_burst_t;
+
+typedef struct {
+  double rate;
+  double efficiency;
+  double die_away;
+  double amp_min;
+  double amp_max;
+
+  uint64_t rng;
+  double   next_time;
+
+  pg_burst_t *items;
+  int         count;
+  int         capacity;
+} pg_source_t;
+
+static pg_source_t pg_source;
+
+// ============================================================================
 // Random numbers
 // ============================================================================
 static uint64_t splitmix(uint64_t value) {
@@ -82,13 +120,17 @@ static uint64_t splitmix(uint64_t value) {
   return value ^ (value >> 31);
 }
 
-static double uniform(pg_channel_t *chan) {
-  uint64_t x = chan->rng;
+static double uniform_from(uint64_t *state) {
+  uint64_t x = *state;
   x ^= x >> 12;
   x ^= x << 25;
   x ^= x >> 27;
-  chan->rng = x;
+  *state = x;
   return ((double)((x * 0x2545F4914F6CDD1Dull) >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double uniform(pg_channel_t *chan) {
+  return uniform_from(&chan->rng);
 }
 
 static double gauss(pg_channel_t *chan) {
@@ -201,9 +243,22 @@ static void list_grow(pg_list_t *list) {
   }
 }
 
-static void add_pulse(pg_channel_t *chan, double start, double amplitude, int neutron) {
+static void insert_sorted(pg_list_t *list, double start, double amplitude, int neutron) {
   int index;
 
+  list_grow(list);
+  index = list->count;
+  while (index > 0 && list->items[index - 1].start > start) {
+    list->items[index] = list->items[index - 1];
+    index--;
+  }
+  list->items[index].start     = start;
+  list->items[index].amplitude = amplitude;
+  list->items[index].neutron   = neutron;
+  list->count++;
+}
+
+static void add_pulse(pg_channel_t *chan, double start, double amplitude, int neutron) {
   list_grow(&chan->active);
   chan->active.items[chan->active.count].start     = start;
   chan->active.items[chan->active.count].amplitude = amplitude;
@@ -211,16 +266,140 @@ static void add_pulse(pg_channel_t *chan, double start, double amplitude, int ne
   chan->active.count++;
 
   // Truth stays sorted by start time
-  list_grow(&chan->truth);
-  index = chan->truth.count;
-  while (index > 0 && chan->truth.items[index - 1].start > start) {
-    chan->truth.items[index] = chan->truth.items[index - 1];
-    index--;
+  insert_sorted(&chan->truth, start, amplitude, neutron);
+}
+
+// Sum of the pulses of one list at sample `now`, dropping those that have decayed
+static double list_signal(const pg_channel_t *chan, pg_list_t *list, double now, double signal) {
+  double span = pulse_span(chan);
+  int    index, kept = 0;
+
+  for (index = 0; index < list->count; index++) {
+    pg_pulse_t *pulse = &list->items[index];
+    double t = now - pulse->start;
+    if (t > span) {
+      continue;
+    }
+    if (t >= 0.0) {
+      signal += pulse_value(chan, pulse, t);
+    }
+    list->items[kept++] = *pulse;
   }
-  chan->truth.items[index].start     = start;
-  chan->truth.items[index].amplitude = amplitude;
-  chan->truth.items[index].neutron   = neutron;
-  chan->truth.count++;
+  list->count = kept;
+  return signal;
+}
+
+// ============================================================================
+// Bursts
+// ============================================================================
+static void source_reseed(void) {
+  pg_source.rng = splitmix(splitmix((uint64_t)pg_seed) ^ 0x6275727374ull);
+  if (!pg_source.rng) {
+    pg_source.rng = 1;
+  }
+}
+
+static void source_draw(double from) {
+  if (pg_source.rate > 0.0) {
+    pg_source.next_time = from - log(uniform_from(&pg_source.rng)) * PG_SAMPLE_RATE / pg_source.rate;
+  } else {
+    pg_source.next_time = HUGE_VAL;
+  }
+}
+
+static int draw_multiplicity(void) {
+  double u = uniform_from(&pg_source.rng);
+  int    nu;
+
+  for (nu = 0; nu < PG_NU_MAX; nu++) {
+    u -= pg_nu_table[nu];
+    if (u < 0.0) {
+      break;
+    }
+  }
+  return nu;
+}
+
+// Draws in a fixed order from the source's own stream, so that the channel
+// streams are untouched and the schedule depends on the seed alone
+static void emit_burst(double time) {
+  int order[PG_CHANNELS];
+  int emitted, detected = 0, index;
+
+  emitted = draw_multiplicity();
+  for (index = 0; index < emitted; index++) {
+    if (uniform_from(&pg_source.rng) < pg_source.efficiency) {
+      detected++;
+    }
+  }
+
+  // Distinct channels by a partial shuffle
+  for (index = 0; index < PG_CHANNELS; index++) {
+    order[index] = index;
+  }
+  for (index = 0; index < detected; index++) {
+    int pick = index + (int)(uniform_from(&pg_source.rng) * (double)(PG_CHANNELS - index));
+    int swap;
+    if (pick >= PG_CHANNELS) {
+      pick = PG_CHANNELS - 1;
+    }
+    swap         = order[index];
+    order[index] = order[pick];
+    order[pick]  = swap;
+  }
+
+  for (index = 0; index < detected; index++) {
+    pg_channel_t *chan = &pg_chan[order[index]];
+    double delay = -pg_source.die_away * log(uniform_from(&pg_source.rng));
+    double amplitude = pg_source.amp_min +
+                       (pg_source.amp_max - pg_source.amp_min) * uniform_from(&pg_source.rng);
+    insert_sorted(&chan->burst, time + delay, amplitude, 1);
+    insert_sorted(&chan->truth, time + delay, amplitude, 1);
+  }
+
+  if (pg_source.count == pg_source.capacity) {
+    pg_source.capacity = pg_source.capacity ? 2 * pg_source.capacity : 256;
+    pg_source.items = (pg_burst_t *)realloc(pg_source.items,
+                                            (size_t)pg_source.capacity * sizeof(pg_burst_t));
+  }
+  pg_source.items[pg_source.count].start    = time;
+  pg_source.items[pg_source.count].emitted  = emitted;
+  pg_source.items[pg_source.count].detected = detected;
+  pg_source.count++;
+}
+
+// Every burst up to `now` is drawn before any channel computes sample `now`.
+// A burst only places pulses at or after its own time, so no channel has
+// passed them yet.
+static void source_advance(double now) {
+  while (pg_source.next_time <= now) {
+    double time = pg_source.next_time;
+    emit_burst(time);
+    source_draw(time);
+  }
+}
+
+static double source_clock(void) {
+  double latest = 0.0;
+  int    ch;
+
+  for (ch = 0; ch < PG_CHANNELS; ch++) {
+    if ((double)pg_chan[ch].index > latest) {
+      latest = (double)pg_chan[ch].index;
+    }
+  }
+  return latest;
+}
+
+static void source_reset(void) {
+  free(pg_source.items);
+  memset(&pg_source, 0, sizeof(pg_source));
+  pg_source.efficiency = 0.3;
+  pg_source.die_away   = 8.0;
+  pg_source.amp_min    = 200.0;
+  pg_source.amp_max    = 4000.0;
+  source_reseed();
+  source_draw(0.0);
 }
 
 // ============================================================================
@@ -235,6 +414,7 @@ void pg_reset(unsigned seed) {
     pg_channel_t *chan = &pg_chan[ch];
     list_free(&chan->active);
     list_free(&chan->truth);
+    list_free(&chan->burst);
     memset(chan, 0, sizeof(*chan));
     chan->neutron_fraction = 0.5;
     chan->amp_min          = 200.0;
@@ -250,6 +430,7 @@ void pg_reset(unsigned seed) {
     reseed(ch);
     draw_arrival(chan, 0.0);
   }
+  source_reset();
 }
 
 static void set_one(int ch, const char *key, double value) {
@@ -371,8 +552,7 @@ static double step_level(pg_channel_t *chan, double now) {
 
 int pg_next(int ch) {
   pg_channel_t *chan;
-  double now, value, signal = 0.0, span;
-  int index, kept = 0;
+  double now, value, signal = 0.0;
   long code;
 
   if (ch < 0 || ch >= PG_CHANNELS) {
@@ -395,20 +575,15 @@ int pg_next(int ch) {
     draw_arrival(chan, chan->next_arrival);
   }
 
-  // Sum of active pulses, dropping those that have decayed
-  span = pulse_span(chan);
-  for (index = 0; index < chan->active.count; index++) {
-    pg_pulse_t *pulse = &chan->active.items[index];
-    double t = now - pulse->start;
-    if (t > span) {
-      continue;
-    }
-    if (t >= 0.0) {
-      signal += pulse_value(chan, pulse, t);
-    }
-    chan->active.items[kept++] = *pulse;
+  // Bursts up to this sample, on every channel
+  source_advance(now);
+
+  // Burst pulses go after the channel's own, to keep its sum unchanged
+  // while the source is off
+  signal = list_signal(chan, &chan->active, now, signal);
+  if (chan->burst.count) {
+    signal = list_signal(chan, &chan->burst, now, signal);
   }
-  chan->active.count = kept;
 
   signal += step_level(chan, now);
   value = chan->baseline + (chan->polarity ? -signal : signal);
@@ -448,4 +623,42 @@ int pg_truth(int ch, int index, double *start, double *amplitude) {
 
 int pg_count(int ch) {
   return ch >= 0 && ch < PG_CHANNELS ? pg_chan[ch].truth.count : 0;
+}
+
+void pg_burst_set(const char *key, double value) {
+  if (!key) {
+    return;
+  }
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+  if (!strcmp(key, "rate_cps")) {
+    pg_source.rate = value;
+    source_draw(source_clock());
+  } else if (!strcmp(key, "efficiency")) {
+    pg_source.efficiency = value;
+  } else if (!strcmp(key, "die_away")) {
+    pg_source.die_away = value;
+  } else if (!strcmp(key, "amp_min")) {
+    pg_source.amp_min = value;
+  } else if (!strcmp(key, "amp_max")) {
+    pg_source.amp_max = value;
+  }
+}
+
+int pg_burst_count(void) {
+  return pg_source.count;
+}
+
+int pg_burst_truth(int index, double *start, int *detected) {
+  if (index < 0 || index >= pg_source.count) {
+    return -1;
+  }
+  if (start) {
+    *start = pg_source.items[index].start;
+  }
+  if (detected) {
+    *detected = pg_source.items[index].detected;
+  }
+  return pg_source.items[index].emitted;
 }

@@ -49,8 +49,38 @@ int  pg_truth(int ch, int index, double *start, double *amplitude);
 // over rise_samples, and kept. Steps are not pulses and are not counted.
 void pg_step(int ch, double delay_samples, double height, double rise_samples);
 
-// Number of pulses generated so far on channel ch (random and directed).
+// Number of pulses generated so far on channel ch (random, directed and
+// burst).
 int  pg_count(int ch);
+
+// ============================================================================
+// Correlated source
+// ============================================================================
+// Bursts arrive as a Poisson process shared by all channels. Each emits nu
+// neutrons drawn from the spontaneous-fission multiplicity of Cf-252, and
+// each neutron gives a pulse with probability `efficiency`. The pulses of one
+// burst land on distinct channels chosen at random, each at the burst time
+// plus its own exponential delay, with the channel's neutron shape. Keys of
+// pg_burst_set, with their reset values:
+//
+//   rate_cps          0       bursts per second, 0 = none
+//   efficiency        0.3     probability that an emitted neutron gives a pulse
+//   die_away          8.0     time constant of the delays in samples
+//   amp_min, amp_max  200, 4000  peak height in codes, drawn uniformly
+//
+// The schedule comes from pg_reset's seed alone, whatever the order in which
+// channels are asked for samples. A burst is drawn when the first channel
+// reaches its time, and its pulses then enter the truth of their channels,
+// ahead of those channels' samples. A channel that is never asked for
+// samples keeps its burst pulses in memory.
+void pg_burst_set(const char *key, double value);
+
+// Number of bursts drawn so far.
+int  pg_burst_count(void);
+
+// Burst `index`: its time in samples and the number of pulses it gave.
+// Returns the number of neutrons emitted, or -1 past the last burst.
+int  pg_burst_truth(int index, double *start, int *detected);
 
 #ifdef __cplusplus
 }
