@@ -38,7 +38,12 @@ cm_fab        1      event queue of 8 records, histogram queue of 4 hits,
 cm_hist       1      4096 x 24 bin RAM and a three-stage binning pipeline
 cm_dma        1      formatter, two ring writers, shared AXI4 port
 cm_regs       1      APB4 sequencer, registers, counters, latency calculator,
-                     bank registers, swap compare and drain counter
+                     bank registers, swap compare and drain counter, analyzer
+                     registers and result snapshot
+cm_msr        1      strobe register, popcount, run state, 2048 x 35 history
+                     RAM with four taps (cm_msr_history), trigger line, two
+                     64 x 48 bin RAMs (cm_msr_bins) and four totals
+                     (cm_msr_totals)
 ============  =====  ==========================================================
 
 Samples enter cm_adc, which takes each channel's sample at its slot edge and
@@ -54,8 +59,10 @@ model bank to cm_tree, one tree per cycle. The decision record goes to
 cm_rel, which drives the strobe at the release edge, and to cm_fab, which
 copies it to the queues of cm_dma and cm_hist. cm_regs holds the
 configuration and the counters and gives the host its windows into the model
-and histogram memories. Cell counts and timing slack after synthesis are
-given in the measured results of the README.
+and histogram memories. cm_msr takes the strobes as they leave cm_top and
+counts their coincidences, with its registers and result window in cm_regs.
+Cell counts and timing slack after synthesis are given in the measured
+results of the README.
 
 2 Cycle convention
 ==================
@@ -810,9 +817,11 @@ cm_tree u_leaves            2       2048 x 32      fakeram7_2048x39      1
 cm_tree u_records           1       32 x 99        fakeregfile_32x46     3
 cm_hist u_bins              1       4096 x 24      fakeram7_2048x39      2
 cm_fab_stage u_samples      1       128 x 64       fakeregfile_128x64    1
+cm_msr_history u_ram        1       2048 x 35      fakeram7_2048x39      1
+cm_msr_bins u_ram           2       64 x 48        fakeregfile_64x64     1
 ==========================  ======  =============  ====================  ======
 
-The tree instances are counted once per model bank. The design uses 46
+The tree instances are counted once per model bank. The design uses 49
 macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
 are cm_fifo instances in flops.
 

@@ -1877,7 +1877,8 @@ n with e(n) > 0 are updated as follows.
 
 Bins and these totals are 48 bits wide and saturate at 2^48 - 1. An update
 that would pass 2^48 - 1 leaves the value at 2^48 - 1 and sets
-MSR_STATUS.SATURATED, which stays set until a clear. Results add up over
+MSR_STATUS.SATURATED within 32 edges of the counted edge of that update. The
+flag stays set until a clear, so it is final once the analyzer is IDLE. Results add up over
 runs until a clear. The reals of a run are RA_SUM - A_SUM, and the reals per
 trigger are (RA_SUM - A_SUM) / TRIGGERS.
 

@@ -1,0 +1,1667 @@
+// ============================================================================
+// tb_cm_msr.sv : multiplicity analyzer unit test against the model
+// ============================================================================
+
+module tb_cm_msr;
+
+  import cm_pkg::*;
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  import "DPI-C" function void cm_msr_reset();
+  import "DPI-C" function void cm_msr_edge(
+    input longint      at_edge,
+    input int unsigned neutron_bits,
+    input int unsigned gamma_bits,
+    input int unsigned pileup_bits,
+    input int unsigned saturated_bits,
+    input longint      stamp
+  );
+  import "DPI-C" function int cm_msr_write(
+    input int          addr,
+    input int unsigned data,
+    input int          strb,
+    input longint      at_edge,
+    input longint      check_edge
+  );
+  import "DPI-C" function int unsigned cm_msr_status(input longint at_edge);
+  import "DPI-C" function int unsigned cm_msr_register(input int addr);
+  import "DPI-C" function longint unsigned cm_msr_result(input int result);
+  import "DPI-C" function longint unsigned cm_msr_result_at(
+    input int     result,
+    input longint at_edge
+  );
+  import "DPI-C" function void cm_msr_preset(
+    input int              result,
+    input longint unsigned value
+  );
+  import "DPI-C" function void cm_msr_run(
+    output longint first_edge,
+    output longint count_edge,
+    output longint end_edge,
+    output int     runs
+  );
+  import "DPI-C" function int cm_msr_done_count();
+
+  localparam int unsigned NUM_CHAN = NUM_CHANNELS;
+  localparam longint unsigned VALUE_MAX = (64'd1 << MSR_VALUE_W) - 64'd1;
+  localparam int PREDELAY_MAX = (1 << MSR_PREDELAY_W) - 1;
+  localparam int GATE_MAX = (1 << MSR_GATE_W) - 1;
+  localparam int DELAY_MAX = (1 << MSR_DELAY_W) - 1;
+  localparam longint HISTORY = 16384;
+  localparam longint DEAD_EDGES = 17;
+  localparam int READ_IDLE_LIMIT = 24;
+  localparam int READ_LEGAL_LIMIT = 64;
+  localparam longint READ_LOOKBACK = 64;
+  localparam longint RESULT_WINDOW = 1024;
+  localparam int START_TS_RESULT = int'(MSR_RESULT_START_TS);
+  localparam longint TEST_CYCLES = 64'd4_000_000;
+
+  // Register offsets and status bits
+  localparam int REG_CTRL = 'h200;
+  localparam int REG_SELECT = 'h208;
+  localparam int REG_GATE = 'h20C;
+  localparam int REG_DELAY = 'h210;
+  localparam int REG_COUNT_LO = 'h214;
+  localparam int REG_COUNT_HI = 'h218;
+  localparam int unsigned STATUS_MASK = 'h11F;
+  localparam int unsigned STATUS_SATURATED_MASK = 'h200;
+  localparam longint SATURATE_EDGES = 32;
+  localparam int unsigned STATUS_RESET = 'h3;
+  localparam int STATUS_SATURATED = 9;
+
+  // Stimulus modes
+  localparam int QUIET = 0;
+  localparam int RANDOM = 1;
+  localparam int LEGAL = 2;
+  localparam int FIXED = 3;
+  localparam int PATTERN = 4;
+  localparam int FIRST = 5;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic                        clk;
+  logic                        rst_n;
+  logic         [NUM_CHAN-1:0] neutron;
+  logic         [NUM_CHAN-1:0] gamma;
+  logic         [NUM_CHAN-1:0] pileup;
+  logic         [NUM_CHAN-1:0] saturated;
+  logic         [    TS_W-1:0] ts;
+  msr_cfg_t                    cfg;
+  msr_command_t                command;
+  msr_read_t                   read_request;
+  msr_rdata_t                  read_response;
+  msr_status_t                 status;
+
+  cm_msr #(
+      .NUM_CHAN     (NUM_CHAN),
+      .HISTORY_WORDS(MSR_HISTORY_WORDS)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .rel_msr_neutron_i  (neutron),
+      .rel_msr_gamma_i    (gamma),
+      .rel_msr_pileup_i   (pileup),
+      .rel_msr_saturated_i(saturated),
+      .time_msr_ts_i      (ts),
+      .regs_msr_cfg_i     (cfg),
+      .regs_msr_command_i (command),
+      .regs_msr_read_i    (read_request),
+      .msr_regs_rdata_o   (read_response),
+      .msr_regs_status_o  (status)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  longint      edge_count;
+  int unsigned errors;
+  int unsigned model_errors;
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) begin
+        $display("TEST FAILED at edge %0d: %s", edge_count, message);
+      end
+    end
+  endfunction
+
+  // A disagreement between the model and the bench's own count of the run
+  function automatic void model_check(input bit condition, input string message);
+    if (!condition) begin
+      model_errors++;
+      check(1'b0, {"model and bench disagree: ", message});
+    end
+  endfunction
+
+  function automatic string result_name(input int result);
+    if (result < int'(MSR_RESULT_A)) begin
+      return $sformatf("R+A bin %0d", result);
+    end
+    if (result < int'(MSR_RESULT_TRIGGERS)) begin
+      return $sformatf("A bin %0d", result - int'(MSR_RESULT_A));
+    end
+    case (result)
+      int'(MSR_RESULT_TRIGGERS): return "TRIGGERS";
+      int'(MSR_RESULT_RA_SUM):   return "RA_SUM";
+      int'(MSR_RESULT_A_SUM):    return "A_SUM";
+      int'(MSR_RESULT_EDGES):    return "EDGES";
+      default:                   return "START_TS";
+    endcase
+  endfunction
+
+  function automatic int unsigned status_word(input msr_status_t value);
+    return {
+      22'd0,
+      value.saturated,
+      value.done,
+      3'd0,
+      value.draining,
+      value.counting,
+      value.filling,
+      value.clearing,
+      value.busy
+    };
+  endfunction
+
+  function automatic string config_text(input msr_cfg_t value);
+    return $sformatf(
+        "P %0d G %0d D %0d COUNT %0d channels %04h classes %01h",
+        value.predelay,
+        value.gate,
+        value.delay,
+        value.count_time,
+        value.channels,
+        value.classes
+    );
+  endfunction
+
+  function automatic msr_cfg_t reset_config();
+    msr_cfg_t value;
+    value.channels   = MSR_CHANNELS_RESET;
+    value.classes    = MSR_CLASSES_RESET;
+    value.predelay   = MSR_PREDELAY_RESET;
+    value.gate       = MSR_GATE_RESET;
+    value.delay      = MSR_DELAY_RESET;
+    value.count_time = '0;
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Bench count of the results
+  // ==========================================================================
+  // The bench keeps its own results from the strobes it drives, to tell a
+  // model fault from a design fault when the two disagree
+  int unsigned     events_ring      [    HISTORY];
+  longint unsigned shadow           [MSR_RESULTS];
+  bit              shadow_saturated;
+  msr_cfg_t        shadow_cfg;
+  int              window_ra;
+  int              window_a;
+  bit              shadow_active;
+  longint          shadow_first;
+  longint          shadow_counted;
+  longint          shadow_end;
+  longint          shadow_last_end;
+  int              shadow_runs;
+  longint          clear_edge;
+
+  // Cover counts
+  longint unsigned counted_edges;
+  longint unsigned counted_triggers;
+  longint unsigned ra_hits          [   MSR_BINS];
+  longint unsigned a_hits           [   MSR_BINS];
+  int unsigned     density_edges    [ NUM_CHAN+1];
+  int unsigned     zero_ra_edges;
+
+  function automatic int events_at(input longint at_edge);
+    if (at_edge < 0) begin
+      return 0;
+    end
+    return int'(events_ring[int'(at_edge%HISTORY)]);
+  endfunction
+
+  function automatic int window_sum(input longint at_edge, input int lag, input int length);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < length; i++) begin
+      sum += events_at(at_edge - longint'(lag) - longint'(i));
+    end
+    return sum;
+  endfunction
+
+  function automatic void shadow_add(input int result, input longint unsigned amount);
+    if (amount > VALUE_MAX - shadow[result]) begin
+      shadow[result]   = VALUE_MAX;
+      shadow_saturated = 1'b1;
+    end else begin
+      shadow[result] += amount;
+    end
+  endfunction
+
+  // A clear leaves START_TS, the stamp of the last run that counted an edge
+  function automatic void shadow_clear();
+    for (int r = 0; r < START_TS_RESULT; r++) begin
+      shadow[r] = 0;
+    end
+    shadow_saturated = 1'b0;
+  endfunction
+
+  function automatic void shadow_reset();
+    for (int i = 0; i < int'(HISTORY); i++) begin
+      events_ring[i] = 0;
+    end
+    shadow_clear();
+    shadow[START_TS_RESULT] = 0;
+    shadow_cfg              = reset_config();
+    window_ra               = 0;
+    window_a                = 0;
+    shadow_active           = 1'b0;
+    shadow_first            = -1;
+    shadow_counted          = -1;
+    shadow_end              = -1;
+    shadow_last_end         = -1;
+    shadow_runs             = 0;
+    clear_edge              = 0;
+  endfunction
+
+  function automatic int edge_events(input msr_cfg_t value);
+    int count;
+    count = 0;
+    for (int c = 0; c < int'(NUM_CHAN); c++) begin
+      if (value.channels[c] && ((gamma[c] && value.classes[CLASS_GAMMA]) ||
+                                (neutron[c] && value.classes[CLASS_NEUTRON]) ||
+                                (pileup[c] && value.classes[CLASS_PILEUP]) ||
+                                (saturated[c] && value.classes[CLASS_SATURATED]))) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void shadow_edge(input longint at_edge);
+    int     events;
+    longint predelay;
+    longint gate;
+    longint delay;
+    int     multiplicity_ra;
+    int     multiplicity_a;
+    longint count_time;
+
+    // Commands
+    if (command.clear) begin
+      shadow_clear();
+      clear_edge = at_edge;
+    end
+    if (command.start) begin
+      shadow_active  = 1'b1;
+      shadow_first   = at_edge;
+      shadow_counted = at_edge + longint'(cfg.delay) + longint'(cfg.gate);
+      count_time     = longint'(cfg.count_time);
+      shadow_end     = (count_time == 0) ? 64'h7FFF_FFFF_FFFF_FFFF : shadow_counted + count_time;
+      shadow_runs++;
+    end
+    if (command.stop && shadow_active && at_edge < shadow_end) begin
+      shadow_end = at_edge;
+    end
+
+    // Gate windows
+    events = edge_events(cfg);
+    events_ring[int'(at_edge%HISTORY)] = events;
+    density_edges[events]++;
+    predelay = longint'(cfg.predelay);
+    gate     = longint'(cfg.gate);
+    delay    = longint'(cfg.delay);
+    if (cfg != shadow_cfg) begin
+      shadow_cfg = cfg;
+      window_ra  = window_sum(at_edge, int'(predelay), int'(gate));
+      window_a   = window_sum(at_edge, int'(delay), int'(gate));
+    end else begin
+      window_ra += events_at(at_edge - predelay) - events_at(at_edge - predelay - gate);
+      window_a += events_at(at_edge - delay) - events_at(at_edge - delay - gate);
+    end
+
+    // Counted edge
+    if (shadow_active && at_edge >= shadow_end) begin
+      shadow_active   = 1'b0;
+      shadow_last_end = shadow_end;
+    end
+    if (shadow_active && at_edge >= shadow_counted) begin
+      if (at_edge == shadow_counted) begin
+        shadow[START_TS_RESULT] = longint'(ts);
+      end
+      counted_edges++;
+      shadow_add(int'(MSR_RESULT_EDGES), 1);
+      if (events > 0) begin
+        multiplicity_ra = window_ra - ((predelay == 0) ? 1 : 0);
+        multiplicity_a  = window_a;
+        multiplicity_ra = (multiplicity_ra > 63) ? 63 : multiplicity_ra;
+        multiplicity_a  = (multiplicity_a > 63) ? 63 : multiplicity_a;
+        counted_triggers += longint'(events);
+        ra_hits[multiplicity_ra]++;
+        a_hits[multiplicity_a]++;
+        if (multiplicity_ra == 0) begin
+          zero_ra_edges++;
+        end
+        shadow_add(int'(MSR_RESULT_RA) + multiplicity_ra, longint'(events));
+        shadow_add(int'(MSR_RESULT_A) + multiplicity_a, longint'(events));
+        shadow_add(int'(MSR_RESULT_TRIGGERS), longint'(events));
+        shadow_add(int'(MSR_RESULT_RA_SUM),
+                   longint'(events) * (longint'(window_ra) - ((predelay == 0) ? 64'sd1 : 64'sd0)));
+        shadow_add(int'(MSR_RESULT_A_SUM), longint'(events) * longint'(window_a));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Model stepping and per-edge checks
+  // ==========================================================================
+  msr_cfg_t        model_cfg;
+  bit              in_reset;
+  int unsigned     state_ring        [HISTORY];
+  int              done_last;
+  int              done_before;
+  int unsigned     status_checks;
+  int unsigned     done_pulses;
+  longint          idle_edge;
+  bit              busy_before;
+
+  // Read in flight
+  bit              read_pending;
+  bit              read_answered;
+  int              read_result_index;
+  longint          read_edge;
+  longint unsigned read_floor;
+  longint unsigned read_value;
+  int unsigned     reads_idle;
+  int unsigned     reads_busy;
+  int unsigned     reads_clearing;
+  int              latency_idle;
+  int              latency_busy;
+  int              latency_total;
+
+  // A command or configuration sampled at edge k is a write that completed at
+  // k - 1. It is checked against BUSY at k - 1, the state the unit itself
+  // sees, because the bench also drives commands in the first cycles of an
+  // idle status, earlier than a register write could.
+  function automatic bit model_write(input int addr, input int unsigned data,
+                                     input longint at_edge);
+    int refused;
+    refused = cm_msr_write(addr, data, 'hF, at_edge - 1, at_edge - 1);
+    check(refused == 0, $sformatf("model refused write of %08h to %04h", data, addr));
+    if (addr != REG_CTRL) begin
+      model_check(
+          cm_msr_register(addr) == data, $sformatf(
+          "register %04h reads %08h after a write of %08h", addr, cm_msr_register(addr), data));
+    end
+    return refused == 0;
+  endfunction
+
+  // Configuration sampled at an edge, given to the model as writes that
+  // completed at the edge before. MSR_DELAY goes first when the new gate
+  // would not fit below the old delay, as a host would order them.
+  function automatic void config_writes(input longint at_edge);
+    int unsigned select_word;
+    int unsigned gate_word;
+    bit          gate_changed;
+    bit          delay_changed;
+    select_word   = {12'd0, cfg.classes, cfg.channels};
+    gate_word     = {4'd0, cfg.gate, 6'd0, cfg.predelay};
+    gate_changed  = cfg.gate != model_cfg.gate || cfg.predelay != model_cfg.predelay;
+    delay_changed = cfg.delay != model_cfg.delay;
+    if (cfg.channels != model_cfg.channels || cfg.classes != model_cfg.classes) begin
+      void'(model_write(REG_SELECT, select_word, at_edge));
+    end
+    if (delay_changed && int'(cfg.delay) >= int'(model_cfg.predelay) + int'(model_cfg.gate)) begin
+      void'(model_write(REG_DELAY, 32'(cfg.delay), at_edge));
+      delay_changed = 1'b0;
+    end
+    if (gate_changed) begin
+      void'(model_write(REG_GATE, gate_word, at_edge));
+    end
+    if (delay_changed) begin
+      void'(model_write(REG_DELAY, 32'(cfg.delay), at_edge));
+    end
+    if (cfg.count_time[31:0] != model_cfg.count_time[31:0]) begin
+      void'(model_write(REG_COUNT_LO, cfg.count_time[31:0], at_edge));
+    end
+    if (cfg.count_time[TS_W-1:32] != model_cfg.count_time[TS_W-1:32]) begin
+      void'(model_write(REG_COUNT_HI, 32'(cfg.count_time[TS_W-1:32]), at_edge));
+    end
+    model_cfg = cfg;
+  endfunction
+
+  // A bin or total read while busy returns the result after the counted
+  // edges up to some m between the request edge minus 64 and the response
+  // edge. The model keeps 1,024 edges, so an older floor is checked as a bound.
+  function automatic void check_response(input longint at_edge);
+    longint          first;
+    longint unsigned value;
+    bit              idle;
+    bit              clearing;
+    bit              found;
+    idle     = 1'b1;
+    clearing = 1'b1;
+    for (longint k = read_edge - 1; k <= at_edge; k++) begin
+      idle     = idle && (k < 0 || state_ring[int'(k%HISTORY)][0] == 1'b0);
+      clearing = clearing && k >= 0 && state_ring[int'(k%HISTORY)][1] == 1'b1;
+    end
+    value = longint'(read_response.data);
+    read_value = value;
+    if (idle) begin
+      reads_idle++;
+      latency_idle = (int'(at_edge - read_edge) > latency_idle) ? int'(at_edge - read_edge) :
+          latency_idle;
+      check(value == cm_msr_result(read_result_index), $sformatf(
+            "idle read of %s gave %0d, model %0d",
+            result_name(
+                read_result_index
+            ),
+            value,
+            cm_msr_result(
+                read_result_index
+            )
+            ));
+      return;
+    end
+    latency_busy = (int'(at_edge - read_edge) > latency_busy) ? int'(at_edge - read_edge) :
+        latency_busy;
+    if (read_result_index >= int'(MSR_RESULT_TRIGGERS) &&
+        int'(at_edge - read_edge) > latency_total) begin
+      latency_total = int'(at_edge - read_edge);
+    end
+    if (clearing) begin
+      reads_clearing++;
+      check(value == 0, $sformatf(
+            "read of %s while clearing gave %0d", result_name(read_result_index), value));
+      return;
+    end
+    reads_busy++;
+    first = read_edge - READ_LOOKBACK;
+    first = (first < clear_edge) ? clear_edge : first;
+    first = (first < 0) ? 0 : first;
+    if (first < at_edge - RESULT_WINDOW + 1) begin
+      first = at_edge - RESULT_WINDOW + 1;
+      if (value < read_floor) begin
+        check(1'b0, $sformatf(
+              "read of %s at edge %0d gave %0d, below %0d of edge %0d",
+              result_name(
+                  read_result_index
+              ),
+              read_edge,
+              value,
+              read_floor,
+              read_edge - READ_LOOKBACK
+              ));
+        return;
+      end
+      if (value <= cm_msr_result_at(read_result_index, first)) begin
+        return;
+      end
+    end
+    found = 1'b0;
+    for (longint m = first; m <= at_edge && !found; m++) begin
+      found = cm_msr_result_at(read_result_index, m) == value;
+    end
+    check(found, $sformatf(
+          "read of %s requested at edge %0d gave %0d, model %0d at edge %0d to %0d at %0d",
+          result_name(
+              read_result_index
+          ),
+          read_edge,
+          value,
+          cm_msr_result_at(
+              read_result_index, first
+          ),
+          first,
+          cm_msr_result_at(
+              read_result_index, at_edge
+          ),
+          at_edge
+          ));
+  endfunction
+
+  function automatic void request_read(input longint at_edge);
+    longint floor_edge;
+    check(!read_pending, "read requested with one in flight");
+    read_pending      = 1'b1;
+    read_answered     = 1'b0;
+    read_result_index = int'(read_request.result);
+    read_edge         = at_edge;
+    floor_edge        = at_edge - READ_LOOKBACK;
+    floor_edge        = (floor_edge < clear_edge) ? clear_edge : floor_edge;
+    floor_edge        = (floor_edge < 0) ? 0 : floor_edge;
+    read_floor        = cm_msr_result_at(read_result_index, floor_edge);
+  endfunction
+
+  function automatic void model_edge(input longint at_edge);
+    int unsigned expected;
+    int unsigned seen;
+    bit          pulse;
+    bit          saturated_now;
+    bit          saturated_due;
+
+    // Host side of the edge
+    if (cfg != model_cfg) begin
+      config_writes(at_edge);
+    end
+    if (command.start || command.stop || command.clear) begin
+      void'(model_write(REG_CTRL, {29'd0, command.clear, command.stop, command.start}, at_edge));
+    end
+    cm_msr_edge(at_edge, 32'(neutron), 32'(gamma), 32'(pileup), 32'(saturated), longint'(ts));
+    shadow_edge(at_edge);
+
+    // Status of the edge before, and the pulse of a run that became idle then
+    expected = (at_edge == 0) ? STATUS_RESET : state_ring[int'((at_edge-1)%HISTORY)];
+    pulse    = done_last != done_before;
+    seen     = status_word(status);
+    status_checks++;
+    check(!$isunknown(status), $sformatf("status %b has unknown bits", status));
+    check((seen & STATUS_MASK) == (expected & STATUS_MASK), $sformatf(
+          "status of edge %0d is %03h, model %03h", at_edge - 1, seen, expected & STATUS_MASK));
+
+    // SATURATED sets within 32 edges of the counted edge whose update passes
+    // full, and stays set until a clear
+    saturated_now = (expected & STATUS_SATURATED_MASK) != 0;
+    saturated_due = saturated_now && (at_edge - 1 - SATURATE_EDGES >= 0) &&
+        ((state_ring[int'((at_edge-1-SATURATE_EDGES)%HISTORY)] & STATUS_SATURATED_MASK) != 0);
+    check(!((seen & STATUS_SATURATED_MASK) != 0 && !saturated_now), $sformatf(
+          "SATURATED at edge %0d before the model's", at_edge - 1));
+    check(!((seen & STATUS_SATURATED_MASK) == 0 && saturated_due), $sformatf(
+          "SATURATED missing at edge %0d, %0d edges after the model's", at_edge - 1,
+          SATURATE_EDGES));
+    check(status.done_event == pulse, $sformatf(
+          "done_event %0d in the cycle after edge %0d, model %0d",
+          status.done_event,
+          at_edge - 1,
+          pulse
+          ));
+    done_pulses += (status.done_event == 1'b1) ? 1 : 0;
+    state_ring[int'(at_edge%HISTORY)] = cm_msr_status(at_edge);
+    done_before = done_last;
+    done_last = cm_msr_done_count();
+
+    // Result reads
+    check(!$isunknown(read_response.valid), "read response valid is unknown");
+    if (read_request.valid) begin
+      request_read(at_edge);
+    end
+    if (read_response.valid) begin
+      check(read_pending, $sformatf("read response %0d without a request", read_response.data));
+      if (read_pending) begin
+        check(!$isunknown(read_response.data), $sformatf(
+              "read of %s has unknown bits", result_name(read_result_index)));
+        check_response(at_edge);
+        read_pending  = 1'b0;
+        read_answered = 1'b1;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!in_reset) begin
+        cm_msr_reset();
+        shadow_reset();
+        read_pending = 1'b0;
+      end
+      in_reset    = 1'b1;
+      edge_count  = -1;
+      model_cfg   = reset_config();
+      done_last   = 0;
+      done_before = 0;
+      check((status_word(status) & STATUS_MASK) == STATUS_RESET && !status.done_event, $sformatf(
+            "status %03h in reset", status_word(status)));
+      check(read_response.valid !== 1'b1, "read response in reset");
+    end else begin
+      in_reset = 1'b0;
+      edge_count++;
+      model_edge(edge_count);
+    end
+  end
+
+  initial begin
+    #(TEST_CYCLES * 2);
+    check(1'b0, $sformatf("watchdog after %0d cycles", TEST_CYCLES));
+    $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  int              strobe_mode;
+  int              strobe_level;
+  int              pattern        [       $];
+  longint          pattern_origin;
+  longint          first_from;
+  longint          first_to;
+  int              first_span;
+  longint          stop_edge;
+  longint          last_strobe    [NUM_CHAN];
+  bit              noise;
+  longint unsigned ts_next;
+  int              ts_jumps;
+
+  function automatic void put_strobe(input int channel, input int code);
+    case (code)
+      int'(CLASS_GAMMA):   gamma[channel] = 1'b1;
+      int'(CLASS_NEUTRON): neutron[channel] = 1'b1;
+      int'(CLASS_PILEUP):  pileup[channel] = 1'b1;
+      default:             saturated[channel] = 1'b1;
+    endcase
+  endfunction
+
+  function automatic int random_class(input logic [NUM_CLASSES-1:0] allowed);
+    int code;
+    if (allowed == '0) begin
+      return -1;
+    end
+    do begin
+      code = $urandom_range(NUM_CLASSES - 1);
+    end while (!allowed[code]);
+    return code;
+  endfunction
+
+  // Exactly `wanted` selected events on random enabled channels, and with
+  // noise some strobes that the masks must remove
+  function automatic void selected_strobes(input int wanted);
+    int order  [NUM_CHAN];
+    int placed;
+    int swap;
+    int other;
+    int code;
+    for (int c = 0; c < int'(NUM_CHAN); c++) begin
+      order[c] = c;
+    end
+    for (int c = int'(NUM_CHAN) - 1; c > 0; c--) begin
+      other        = $urandom_range(c);
+      swap         = order[c];
+      order[c]     = order[other];
+      order[other] = swap;
+    end
+    placed = 0;
+    foreach (order[i]) begin
+      code = random_class(cfg.classes);
+      if (placed < wanted && cfg.channels[order[i]] && code >= 0) begin
+        put_strobe(order[i], code);
+        placed++;
+      end else if (noise && $urandom_range(3) == 0) begin
+        if (!cfg.channels[order[i]]) begin
+          put_strobe(order[i], $urandom_range(NUM_CLASSES - 1));
+        end else if (random_class(~cfg.classes) >= 0) begin
+          put_strobe(order[i], random_class(~cfg.classes));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void drive_strobes(input longint at_edge);
+    int index;
+    neutron   = '0;
+    gamma     = '0;
+    pileup    = '0;
+    saturated = '0;
+    case (strobe_mode)
+      RANDOM: begin
+        for (int c = 0; c < int'(NUM_CHAN); c++) begin
+          if ($urandom_range(255) < strobe_level) begin
+            put_strobe(c, $urandom_range(NUM_CLASSES - 1));
+          end
+        end
+      end
+      LEGAL: begin
+        for (int c = 0; c < int'(NUM_CHAN); c++) begin
+          if (at_edge - last_strobe[c] >= DEAD_EDGES && $urandom_range(255) < strobe_level) begin
+            put_strobe(c, $urandom_range(NUM_CLASSES - 1));
+            last_strobe[c] = at_edge;
+          end
+        end
+      end
+      FIXED:   selected_strobes(strobe_level);
+      PATTERN: begin
+        index = int'((at_edge - pattern_origin) % longint'(pattern.size()));
+        selected_strobes((at_edge >= pattern_origin) ? pattern[index] : 0);
+      end
+      FIRST: begin
+        if (at_edge >= first_from && at_edge <= first_to) begin
+          selected_strobes((strobe_level > 0) ? strobe_level : $urandom_range(NUM_CHAN, 1));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The host sequence is a class, because Verilator copies a module task
+  // that waits for the clock into every call site, and the nested calls of
+  // the tests gave a model too large to compile
+  class msr_host;
+
+    // One cycle: inputs for the next edge are driven at the falling edge, where
+    // the status shows the state of the edge just past
+    task tick();
+      longint next_edge;
+      @(negedge clk);
+      if (busy_before && !status.busy) begin
+        idle_edge = edge_count;
+      end
+      busy_before  = status.busy;
+      next_edge    = edge_count + 1;
+      command      = '0;
+      read_request = '0;
+      if (rst_n) begin
+        drive_strobes(next_edge);
+      end else begin
+        neutron   = '0;
+        gamma     = '0;
+        pileup    = '0;
+        saturated = '0;
+      end
+      if (ts_jumps > 0 && $urandom_range(4095) == 0) begin
+        ts_next = {$urandom(), $urandom()};
+      end
+      ts = ts_next[TS_W-1:0];
+      ts_next++;
+      if (rst_n && next_edge == stop_edge) begin
+        command.stop = 1'b1;
+      end
+    endtask
+
+    task idle_cycles(input int count);
+      for (int i = 0; i < count; i++) begin
+        tick();
+      end
+    endtask
+
+    // ==========================================================================
+    // Host actions
+    // ==========================================================================
+    task wait_idle(input int limit);
+      int waited;
+      waited = 0;
+      while ((status.busy || read_pending) && waited <= limit) begin
+        tick();
+        waited++;
+      end
+      check(!status.busy, $sformatf("still busy after %0d cycles", limit));
+    endtask
+
+    // Reads one result from the next edge. The limit is the number of edges
+    // from the request to the response.
+    task read_result(input int result, input int limit, output longint unsigned value);
+      int waited;
+      read_request.valid  = 1'b1;
+      read_request.result = MSR_RESULT_W'(result);
+      waited              = 0;
+      do begin
+        tick();
+        waited++;
+      end while (!read_answered && waited <= limit);
+      check(read_answered, $sformatf(
+            "no response to a read of %s within %0d cycles", result_name(result), limit));
+      if (!read_answered) begin
+        read_pending = 1'b0;
+      end
+      read_answered = 1'b0;
+      value         = read_value;
+    endtask
+
+    task read_all();
+      longint unsigned value;
+      check(!status.busy, "results read while busy");
+      for (int r = 0; r < int'(MSR_RESULTS); r++) begin
+        read_result(r, READ_IDLE_LIMIT, value);
+      end
+    endtask
+
+    task clear_results();
+      command.clear = 1'b1;
+      tick();
+    endtask
+
+    // Bench results against the model's, while idle
+    task compare_model();
+      longint first;
+      longint counted;
+      longint last;
+      int     runs;
+      for (int r = 0; r < int'(MSR_RESULTS); r++) begin
+        model_check(cm_msr_result(r) == shadow[r], $sformatf(
+                    "%s model %0d bench %0d", result_name(r), cm_msr_result(r), shadow[r]));
+      end
+      model_check(state_ring[int'(edge_count%HISTORY)][STATUS_SATURATED] == shadow_saturated,
+                  $sformatf(
+                  "SATURATED model %0d bench %0d",
+                  state_ring[int'(edge_count%HISTORY)][STATUS_SATURATED],
+                  shadow_saturated
+                  ));
+      cm_msr_run(first, counted, last, runs);
+      if (shadow_runs > 0) begin
+        model_check(first == shadow_first && counted == shadow_counted && last == shadow_last_end,
+                    $sformatf(
+                    "run n0 %0d c0 %0d u %0d, bench %0d %0d %0d",
+                    first,
+                    counted,
+                    last,
+                    shadow_first,
+                    shadow_counted,
+                    shadow_last_end
+                    ));
+      end
+      model_check(runs == shadow_runs, $sformatf("runs model %0d bench %0d", runs, shadow_runs));
+    endtask
+
+    // ==========================================================================
+    // Runs
+    // ==========================================================================
+    typedef struct {
+      int                     predelay;
+      int                     gate;
+      int                     delay;
+      logic [NUM_CHAN-1:0]    channels;
+      logic [NUM_CLASSES-1:0] classes;
+      longint                 count;
+      int                     mode;
+      int                     level;
+      longint                 stop_at;
+      int                     reads;
+    } run_t;
+
+    int unsigned runs_done;
+    int unsigned stops_filling;
+    int unsigned stops_counting;
+    int unsigned count_ends;
+
+    function run_t default_run();
+      run_t run;
+      run.predelay = 0;
+      run.gate     = 4;
+      run.delay    = 8;
+      run.channels = '1;
+      run.classes  = '1;
+      run.count    = 100;
+      run.mode     = RANDOM;
+      run.level    = 64;
+      run.stop_at  = -1;
+      run.reads    = 0;
+      return run;
+    endfunction
+
+    function msr_cfg_t run_config(input run_t run);
+      msr_cfg_t value;
+      value.channels   = run.channels;
+      value.classes    = run.classes;
+      value.predelay   = MSR_PREDELAY_W'(run.predelay);
+      value.gate       = MSR_GATE_W'(run.gate);
+      value.delay      = MSR_DELAY_W'(run.delay);
+      value.count_time = TS_W'(run.count);
+      return value;
+    endfunction
+
+    task apply_config(input run_t run);
+      check(!status.busy, "configuration changed while busy");
+      cfg = run_config(run);
+    endtask
+
+    task start_run(input run_t run, output longint first);
+      check(!status.busy, "start while busy");
+      first          = edge_count + 1;
+      command.start  = 1'b1;
+      strobe_mode    = run.mode;
+      strobe_level   = run.level;
+      pattern_origin = first;
+      first_from     = first;
+      first_to       = first + longint'(first_span);
+      stop_edge      = (run.stop_at >= 0) ? first + run.stop_at : -1;
+    endtask
+
+    // Waits for DONE, reading results on the way. A bin read meets updates
+    // at every edge of a dense run, so its limit runs to the end of the drain.
+    task finish_run(input run_t run, input longint first);
+      longint          counted;
+      longint          last;
+      longint          limit;
+      longint          waited;
+      int              reads;
+      int              read_limit;
+      longint unsigned value;
+      counted = first + longint'(run.delay) + longint'(run.gate);
+      last    = (run.count > 0) ? counted + run.count : 64'h7FFF_FFFF_FFFF_FFFF;
+      if (run.stop_at >= 0 && first + run.stop_at < last) begin
+        last = first + run.stop_at;
+      end
+      check(last < 64'h7FFF_FFFF_FFFF_FFFF, "run with neither a count time nor a stop");
+      limit  = last - edge_count + longint'(MSR_DRAIN) + 8;
+      waited = 0;
+      reads  = 0;
+      while ((status.busy || edge_count < first) && waited <= limit) begin
+        if (reads < run.reads && edge_count >= first && $urandom_range(31) == 0) begin
+          if (run.mode == LEGAL || run.mode == QUIET) begin
+            read_limit = READ_LEGAL_LIMIT;
+          end else begin
+            read_limit = int'(last - edge_count) + int'(MSR_DRAIN) + READ_LEGAL_LIMIT;
+          end
+          read_result($urandom_range(MSR_RESULT_EDGES), read_limit, value);
+          reads++;
+        end else begin
+          tick();
+        end
+        waited = edge_count - first;
+      end
+      check(!status.busy && status.done, $sformatf(
+            "run from edge %0d not done after %0d edges", first, waited));
+      check(idle_edge == last + longint'(MSR_DRAIN), $sformatf(
+            "run from edge %0d (%s, stop at %0d) became idle at edge %0d, expected %0d",
+            first,
+            config_text(
+                run_config(run)
+            ),
+            run.stop_at,
+            idle_edge,
+            last + longint'(MSR_DRAIN)
+            ));
+      if (last <= counted) begin
+        stops_filling++;
+      end else if (run.count == 0 || last < counted + run.count) begin
+        stops_counting++;
+      end else begin
+        count_ends++;
+      end
+      stop_edge   = -1;
+      strobe_mode = QUIET;
+      runs_done++;
+    endtask
+
+    task measure(input run_t run);
+      longint first;
+      wait_idle(int'(MSR_SWEEP) + int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+      if (run_config(run) != cfg) begin
+        apply_config(run);
+        idle_cycles($urandom_range(3, 2));
+      end
+      start_run(run, first);
+      tick();
+      finish_run(run, first);
+      compare_model();
+      read_all();
+    endtask
+
+    // ==========================================================================
+    // Random configurations
+    // ==========================================================================
+    function int pick(input int low, input int high);
+      case ($urandom_range(
+          7
+      ))
+        0: return low;
+        1: return high;
+        default: return int'($urandom_range(high, low));
+      endcase
+    endfunction
+
+    function logic [NUM_CHAN-1:0] random_channels();
+      logic [NUM_CHAN-1:0] value;
+      case ($urandom_range(
+          3
+      ))
+        0, 1: return '1;
+        default: begin
+          value = NUM_CHAN'($urandom());
+          return (value == '0) ? NUM_CHAN'(1) : value;
+        end
+      endcase
+    endfunction
+
+    function logic [NUM_CLASSES-1:0] random_classes();
+      logic [NUM_CLASSES-1:0] value;
+      case ($urandom_range(
+          3
+      ))
+        0, 1: return '1;
+        default: begin
+          value = NUM_CLASSES'($urandom());
+          return (value == '0) ? NUM_CLASSES'(2) : value;
+        end
+      endcase
+    endfunction
+
+    // Gates over their whole ranges, with a short gate half the time so that
+    // more runs fit in the test
+    function run_t random_run(input int mode, input int level);
+      run_t run;
+      run          = default_run();
+      run.predelay = pick(0, PREDELAY_MAX);
+      run.gate     = ($urandom_range(1) == 0) ? pick(1, 64) : pick(1, GATE_MAX);
+      if (run.predelay + run.gate > DELAY_MAX) begin
+        run.gate = DELAY_MAX - run.predelay;
+      end
+      run.delay = ($urandom_range(1) == 0) ? run.predelay + run.gate + pick(0, 64) :
+          pick(run.predelay + run.gate, DELAY_MAX);
+      run.delay = (run.delay > DELAY_MAX) ? DELAY_MAX : run.delay;
+      run.channels = random_channels();
+      run.classes = random_classes();
+      run.mode = mode;
+      run.level = level;
+      run.count = longint'($urandom_range(1500, 200));
+      run.reads = 12;
+      if ($urandom_range(3) == 0) begin
+        run.count   = 0;
+        run.stop_at = longint'(run.delay) + longint'(run.gate) + longint'($urandom_range(1200, 1));
+      end
+      if (mode == FIXED && level == int'(NUM_CHAN)) begin
+        run.channels = '1;
+        run.classes  = '1;
+      end
+      return run;
+    endfunction
+
+    // ==========================================================================
+    // Tests
+    // ==========================================================================
+    task test_random();
+      int modes[12] = '{
+          QUIET,
+          RANDOM,
+          RANDOM,
+          RANDOM,
+          RANDOM,
+          RANDOM,
+          LEGAL,
+          LEGAL,
+          FIXED,
+          FIXED,
+          FIXED,
+          RANDOM
+      };
+      int levels[12] = '{0, 2, 16, 64, 160, 256, 64, 256, 16, 8, 1, 224};
+      noise = 1'b1;
+      for (int round = 0; round < 8; round++) begin
+        foreach (modes[i]) begin
+          measure(random_run(modes[i], levels[i]));
+        end
+      end
+    endtask
+
+    task test_limits();
+      int   predelays[10] = '{0, 0, 1023, 1023, 0, 1023, 1023, 0, 5, 1023};
+      int   gates    [10] = '{1, 4095, 1, 4095, 1, 4095, 1, 4095, 100, 7168};
+      int   delays   [10] = '{1, 4095, 1024, 5118, 8191, 8191, 8191, 8191, 105, 8191};
+      run_t run;
+      noise = 1'b1;
+      for (int variant = 0; variant < 3; variant++) begin
+        foreach (predelays[i]) begin
+          run          = default_run();
+          run.predelay = predelays[i];
+          run.gate     = (gates[i] > GATE_MAX) ? GATE_MAX : gates[i];
+          run.delay    = delays[i];
+          run.count    = longint'($urandom_range(600, 200));
+          run.mode     = (variant == 0) ? LEGAL : ((variant == 1) ? RANDOM : FIXED);
+          run.level    = (variant == 0) ? 96 : ((variant == 1) ? 200 : int'(NUM_CHAN));
+          run.reads    = 6;
+          run.channels = (variant == 2) ? '1 : random_channels();
+          run.classes  = (variant == 2) ? '1 : random_classes();
+          measure(run);
+        end
+      end
+    endtask
+
+    // G = 1 puts the R+A multiplicity of edge n at e(n - P), so a pattern of
+    // event counts gives runs of one bin, and bins alternating at one, two and
+    // three edges
+    task test_bins();
+      int lengths[8] = '{1, 2, 2, 3, 3, 4, 2, 6};
+      int shapes[8][6] = '{
+          '{5, 5, 5, 5, 5, 5},
+          '{1, 4, 1, 4, 1, 4},
+          '{16, 2, 16, 2, 16, 2},
+          '{3, 3, 9, 3, 3, 9},
+          '{1, 2, 3, 1, 2, 3},
+          '{7, 0, 7, 0, 7, 0},
+          '{16, 16, 16, 16, 16, 16},
+          '{1, 1, 2, 1, 1, 2}
+      };
+      run_t run;
+      noise = 1'b0;
+      for (int k = 0; k < 2 * $size(lengths); k++) begin
+        int i = k % $size(lengths);
+        pattern.delete();
+        for (int j = 0; j < lengths[i]; j++) begin
+          pattern.push_back(shapes[i][j]);
+        end
+        run          = default_run();
+        run.predelay = (k < $size(lengths)) ? 0 : $urandom_range(40, 1);
+        run.gate     = 1;
+        run.delay    = run.predelay + 1 + $urandom_range(i);
+        run.mode     = PATTERN;
+        run.count    = longint'($urandom_range(500, 300));
+        run.reads    = 3;
+        measure(run);
+      end
+
+      // Two bins drawn at random on every edge
+      pattern.delete();
+      for (int j = 0; j < 512; j++) begin
+        pattern.push_back(($urandom_range(1) == 0) ? 2 : 11);
+      end
+      run          = default_run();
+      run.predelay = 3;
+      run.gate     = 1;
+      run.delay    = 9;
+      run.mode     = PATTERN;
+      run.count    = 500;
+      measure(run);
+    endtask
+
+    // Events only on the first edges of a run, with every tap at its smallest
+    // lag and near it
+    task test_first_edges();
+      int   predelays[7] = '{0, 0, 0, 1, 0, 2, 0};
+      int   gates    [7] = '{1, 1, 3, 1, 7, 1, 14};
+      int   delays   [7] = '{1, 2, 3, 2, 7, 3, 15};
+      run_t run;
+      noise = 1'b1;
+      foreach (predelays[i]) begin
+        for (int span = 0; span < 24; span += 1 + i % 3) begin
+          run          = default_run();
+          run.predelay = predelays[i];
+          run.gate     = gates[i];
+          run.delay    = delays[i];
+          run.mode     = FIRST;
+          run.level    = (span % 4 == 3) ? 0 : $urandom_range(NUM_CHAN, 1);
+          run.count    = 40;
+          run.channels = (span % 5 == 4) ? random_channels() : '1;
+          first_span   = span;
+          measure(run);
+        end
+      end
+    endtask
+
+    // Commands at each cycle from the first idle status after a drain, a clear
+    // sweep and a reset sweep. Offsets 0 and 1 are closer than a register
+    // write can follow the status, which sees it two edges later.
+    localparam int AFTER_DRAIN = 0;
+    localparam int AFTER_CLEAR = 1;
+    localparam int AFTER_RESET = 2;
+    localparam int DO_START = 0;
+    localparam int DO_CLEAR = 1;
+    localparam int DO_CONFIG = 2;
+
+    task reset_block(input int cycles);
+      @(posedge clk);
+      #0.3 rst_n = 1'b0;
+      cfg = reset_config();
+      host.scramble_bins();
+      idle_cycles(cycles);
+      rst_n = 1'b1;
+    endtask
+
+    // The current configuration as a run, stopped when it has no count time
+    function run_t current_run();
+      run_t run;
+      run          = default_run();
+      run.predelay = int'(cfg.predelay);
+      run.gate     = int'(cfg.gate);
+      run.delay    = int'(cfg.delay);
+      run.channels = cfg.channels;
+      run.classes  = cfg.classes;
+      run.count    = longint'(cfg.count_time);
+      run.stop_at  = (run.count == 0) ? longint'(run.delay) + longint'(run.gate) + 20 : -1;
+      run.mode     = RANDOM;
+      run.level    = 96;
+      run.reads    = 2;
+      return run;
+    endfunction
+
+    task command_case(input int busy_end, input int action, input int offset);
+      run_t            run;
+      run_t            next_run;
+      longint          first;
+      longint unsigned value;
+      int              waited;
+
+      // The end of busy that the command follows
+      run         = default_run();
+      run.gate    = $urandom_range(12, 1);
+      run.delay   = run.gate + $urandom_range(8);
+      run.count   = 0;
+      run.stop_at = longint'(run.delay) + longint'(run.gate) + longint'($urandom_range(60, 1));
+      run.mode    = RANDOM;
+      run.level   = 128;
+      case (busy_end)
+        AFTER_DRAIN: begin
+          wait_idle(int'(MSR_SWEEP) + int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+          apply_config(run);
+          idle_cycles(2);
+          start_run(run, first);
+          tick();
+          finish_run(run, first);
+        end
+        AFTER_CLEAR: begin
+          wait_idle(int'(MSR_SWEEP) + int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+          clear_results();
+          read_result($urandom_range(MSR_RESULT_EDGES), int'(MSR_SWEEP) + READ_IDLE_LIMIT, value);
+        end
+        default: reset_block($urandom_range(4, 2));
+      endcase
+      strobe_mode  = RANDOM;
+      strobe_level = 64;
+      waited       = 0;
+      while (status.busy && waited <= int'(MSR_SWEEP) + int'(MSR_DRAIN)) begin
+        tick();
+        waited++;
+      end
+      check(!status.busy, "busy did not end");
+      idle_cycles(offset);
+
+      // The command at the offset, then a run that shows the state it left
+      next_run       = default_run();
+      next_run.gate  = $urandom_range(20, 1);
+      next_run.delay = next_run.gate + $urandom_range(20);
+      next_run.count = longint'($urandom_range(80, 20));
+      next_run.mode  = RANDOM;
+      next_run.level = 96;
+      next_run.reads = 2;
+      case (action)
+        DO_START: next_run = current_run();
+        DO_CLEAR: begin
+          clear_results();
+          idle_cycles($urandom_range(10));
+          read_result($urandom_range(MSR_RESULT_EDGES), int'(MSR_SWEEP) + READ_IDLE_LIMIT, value);
+          wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+          apply_config(next_run);
+          idle_cycles(2);
+        end
+        default: begin
+          apply_config(next_run);
+          idle_cycles(2 + offset % 2);
+        end
+      endcase
+      start_run(next_run, first);
+      tick();
+      finish_run(next_run, first);
+      compare_model();
+      read_all();
+    endtask
+
+    task test_commands();
+      noise = 1'b1;
+      for (int busy_end = AFTER_DRAIN; busy_end <= AFTER_RESET; busy_end++) begin
+        for (int action = DO_START; action <= DO_CONFIG; action++) begin
+          for (int offset = 0; offset < 8; offset++) begin
+            command_case(busy_end, action, offset);
+          end
+        end
+      end
+    endtask
+
+    // Stops in FILLING, on the last FILLING edge, on the first counted edge and
+    // against the end of the count time. Stops while draining, clearing and
+    // idle change nothing.
+    task test_stop();
+      longint stops [10] = '{1, 5, 0, 0, 0, 20, 19, 21, 0, 0};
+      longint counts[10] = '{100, 0, 0, 100, 100, 20, 20, 20, 64'h1_0000_0010, 1};
+      run_t   run;
+      longint first;
+      longint fill;
+      noise = 1'b1;
+      foreach (stops[i]) begin
+        run       = default_run();
+        run.gate  = $urandom_range(30, 1);
+        run.delay = run.gate + $urandom_range(30);
+        fill      = longint'(run.delay) + longint'(run.gate);
+        run.count = counts[i];
+        run.mode  = RANDOM;
+        run.level = 128;
+        run.reads = 2;
+        case (i)
+          2: run.stop_at = fill;
+          3: run.stop_at = fill + 1;
+          4: run.stop_at = longint'($urandom_range(int'(fill) - 1, 1));
+          5, 6, 7: run.stop_at = fill + stops[i];
+          8: run.stop_at = fill + 300;
+          9: run.stop_at = -1;
+          default: run.stop_at = (stops[i] < fill) ? stops[i] : fill - 1;
+        endcase
+        if (i == 1) begin
+          run.stop_at = fill - 1;
+        end
+        measure(run);
+      end
+
+      // Random stops over the fill and the count time
+      for (int i = 0; i < 16; i++) begin
+        run         = default_run();
+        run.gate    = $urandom_range(200, 1);
+        run.delay   = run.gate + $urandom_range(200);
+        fill        = longint'(run.delay) + longint'(run.gate);
+        run.count   = (i % 2 == 0) ? 0 : longint'($urandom_range(300, 1));
+        run.stop_at = longint'($urandom_range(int'(fill) + 300, 1));
+        run.mode    = (i % 3 == 0) ? LEGAL : RANDOM;
+        run.level   = 160;
+        run.reads   = 3;
+        measure(run);
+      end
+
+      // Stops outside a run
+      run         = default_run();
+      run.count   = 30;
+      run.stop_at = -1;
+      wait_idle(int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+      apply_config(run);
+      idle_cycles(2);
+      start_run(run, first);
+      stop_edge = first + longint'(run.delay) + longint'(run.gate) + run.count + 10;
+      tick();
+      finish_run(run, first);
+      command.stop = 1'b1;
+      tick();
+      clear_results();
+      idle_cycles(5);
+      command.stop = 1'b1;
+      wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+      command.stop = 1'b1;
+      tick();
+      compare_model();
+      read_all();
+    endtask
+
+    // Results add up over runs until a clear
+    task test_accumulate();
+      run_t run;
+      noise = 1'b1;
+      for (int i = 0; i < 12; i++) begin
+        run       = random_run((i % 2 == 0) ? RANDOM : LEGAL, 40 + 20 * i);
+        run.delay = run.predelay + run.gate + $urandom_range(200);
+        run.delay = (run.delay > DELAY_MAX) ? DELAY_MAX : run.delay;
+        if (i % 4 == 3) begin
+          wait_idle(int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+          clear_results();
+        end
+        measure(run);
+      end
+    endtask
+
+    // ==========================================================================
+    // Saturation
+    // ==========================================================================
+    // Bins and totals are brought near 2^48 - 1 by writing the unit's storage
+    // and the model while idle, because 2^48 triggers would take far longer
+    // than any run
+    task preset(input int result, input longint unsigned value);
+      check(!status.busy, "preset while busy");
+      if (result < int'(MSR_RESULT_A)) begin
+        u_dut.u_bins_ra.u_ram.memory_q[result] = MSR_VALUE_W'(value);
+      end else if (result < int'(MSR_RESULT_TRIGGERS)) begin
+        u_dut.u_bins_a.u_ram.memory_q[result-int'(MSR_RESULT_A)] = MSR_VALUE_W'(value);
+      end else begin
+        u_dut.u_totals.total_q[result-int'(MSR_RESULT_TRIGGERS)] <= MSR_VALUE_W'(value);
+      end
+      cm_msr_preset(result, value);
+      shadow[result] = value;
+    endtask
+
+    task test_saturation();
+      run_t            run;
+      int              events;
+      longint unsigned step;
+      longint unsigned value;
+      longint unsigned room;
+      noise = 1'b0;
+      pattern.delete();
+      pattern.push_back(3);
+      events       = 3;
+
+      // A steady run: 3 events an edge, so R+A = 3 G - 1 at P = 0 and A = 3 G
+      run          = default_run();
+      run.predelay = 0;
+      run.gate     = 5;
+      run.delay    = 5;
+      run.count    = 50;
+      run.mode     = PATTERN;
+      run.reads    = 0;
+
+      // Every bin and total preset and read back
+      wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+      for (int r = 0; r < int'(MSR_RESULT_START_TS); r++) begin
+        preset(r, VALUE_MAX - longint'($urandom_range(1000)));
+      end
+      read_all();
+      clear_results();
+
+      // Each result in turn: exactly full at the run's end, then past full
+      for (int r = 0; r < int'(MSR_RESULT_START_TS); r++) begin
+        case (r)
+          int'(MSR_RESULT_RA) + 14, int'(MSR_RESULT_A) + 15, int'(MSR_RESULT_TRIGGERS): begin
+            step = longint'(events);
+          end
+          int'(MSR_RESULT_RA_SUM): step = longint'(events) * 14;
+          int'(MSR_RESULT_A_SUM): step = longint'(events) * 15;
+          int'(MSR_RESULT_EDGES): step = 1;
+          default: continue;
+        endcase
+        for (int round = 0; round < 2; round++) begin
+          wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+          clear_results();
+          wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+          room = step * longint'(run.count) - ((round == 0) ? 0 : 1);
+          preset(r, VALUE_MAX - room);
+          measure(run);
+          read_result(r, READ_IDLE_LIMIT, value);
+          check(
+              value == VALUE_MAX, $sformatf(
+              "%s at %0d after a run that fills it, expected %0d", result_name(r), value, VALUE_MAX
+              ));
+          check(status.saturated == (round == 1), $sformatf(
+                "SATURATED %0d after %s reached 2^48 - 1 %s",
+                status.saturated,
+                result_name(
+                    r
+                ),
+                (round == 0) ? "exactly" : "and passed it"
+                ));
+        end
+      end
+
+      // Saturated results stay full over another run, and a clear ends it
+      wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+      preset(int'(MSR_RESULT_RA) + 63, VALUE_MAX - 1);
+      run.mode  = FIXED;
+      run.level = 16;
+      run.count = 20;
+      measure(run);
+      clear_results();
+      wait_idle(int'(MSR_SWEEP) + READ_IDLE_LIMIT);
+      check(!status.saturated, "SATURATED set after a clear");
+      read_all();
+    endtask
+
+    // ==========================================================================
+    // Reset
+    // ==========================================================================
+    // The bin memories are given random contents before every reset, as the
+    // macros would hold after power-up, so only the sweep can zero them
+    task scramble_bins();
+      for (int b = 0; b < int'(MSR_BINS); b++) begin
+        u_dut.u_bins_ra.u_ram.memory_q[b] = MSR_VALUE_W'({$urandom(), $urandom()});
+        u_dut.u_bins_a.u_ram.memory_q[b]  = MSR_VALUE_W'({$urandom(), $urandom()});
+      end
+    endtask
+
+    task test_reset();
+      run_t   run;
+      longint first;
+      longint counted;
+      longint point;
+      noise = 1'b1;
+      for (int i = 0; i < 20; i++) begin
+        run         = random_run(RANDOM, 128);
+        run.delay   = run.predelay + run.gate + $urandom_range(100);
+        run.delay   = (run.delay > DELAY_MAX) ? DELAY_MAX : run.delay;
+        run.count   = longint'($urandom_range(400, 100));
+        run.stop_at = -1;
+        wait_idle(int'(MSR_SWEEP) + int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+        apply_config(run);
+        idle_cycles(2);
+        start_run(run, first);
+
+        // Reset point: FILLING, COUNTING, DRAINING, CLEARING or IDLE
+        counted = first + longint'(run.delay) + longint'(run.gate);
+        case (i % 5)
+          0: point = first + longint'($urandom_range(run.delay + run.gate - 1));
+          1: point = counted + longint'($urandom_range(int'(run.count) - 1));
+          2: point = counted + run.count + longint'($urandom_range(MSR_DRAIN - 1));
+          default: point = counted + run.count + longint'(MSR_DRAIN) + 4;
+        endcase
+        while (edge_count < point) begin
+          tick();
+        end
+        if (i % 5 == 3) begin
+          wait_idle(READ_IDLE_LIMIT);
+          clear_results();
+          idle_cycles($urandom_range(MSR_SWEEP - 1));
+        end
+        stop_edge = -1;
+        reset_block($urandom_range(5, 2));
+        measure(random_run(RANDOM, 96));
+      end
+    endtask
+
+  endclass
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  int unsigned seed;
+  string       test_name;
+  msr_host     host;
+
+  function automatic int bins_hit(input longint unsigned hits[MSR_BINS]);
+    int count;
+    count = 0;
+    foreach (hits[b]) begin
+      count += (hits[b] != 0) ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    void'($urandom(seed));
+    host                = new;
+    errors              = 0;
+    model_errors        = 0;
+    edge_count          = -1;
+    idle_edge           = -1;
+    busy_before         = 1'b0;
+    in_reset            = 1'b0;
+    status_checks       = 0;
+    done_pulses         = 0;
+    reads_idle          = 0;
+    reads_busy          = 0;
+    reads_clearing      = 0;
+    latency_idle        = 0;
+    latency_busy        = 0;
+    latency_total       = 0;
+    read_pending        = 1'b0;
+    read_answered       = 1'b0;
+    host.runs_done      = 0;
+    host.stops_filling  = 0;
+    host.stops_counting = 0;
+    host.count_ends     = 0;
+    counted_edges       = 0;
+    counted_triggers    = 0;
+    zero_ra_edges       = 0;
+    foreach (ra_hits[b]) begin
+      ra_hits[b] = 0;
+      a_hits[b]  = 0;
+    end
+    foreach (density_edges[e]) begin
+      density_edges[e] = 0;
+    end
+    foreach (last_strobe[c]) begin
+      last_strobe[c] = -DEAD_EDGES;
+    end
+    strobe_mode  = QUIET;
+    strobe_level = 0;
+    stop_edge    = -1;
+    first_from   = -1;
+    first_to     = -1;
+    noise        = 1'b0;
+    ts_jumps     = (test_name == "random") ? 1 : 0;
+    ts_next      = {$urandom(), $urandom()};
+    neutron      = '0;
+    gamma        = '0;
+    pileup       = '0;
+    saturated    = '0;
+    ts           = '0;
+    command      = '0;
+    read_request = '0;
+    cfg          = reset_config();
+    pattern.push_back(0);
+    shadow_reset();
+    cm_msr_reset();
+
+    // Registers start from random values, so reset needs a falling edge
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+    if (test_name == "reset") begin
+      host.scramble_bins();
+    end
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "random":      host.test_random();
+      "limits":      host.test_limits();
+      "bins":        host.test_bins();
+      "first_edges": host.test_first_edges();
+      "commands":    host.test_commands();
+      "stop":        host.test_stop();
+      "accumulate":  host.test_accumulate();
+      "saturation":  host.test_saturation();
+      "reset":       host.test_reset();
+      default:       check(1'b0, $sformatf("unknown test %s", test_name));
+    endcase
+    host.wait_idle(int'(MSR_SWEEP) + int'(MSR_DRAIN) + READ_IDLE_LIMIT);
+    host.compare_model();
+    host.idle_cycles(4);
+
+    check(host.runs_done > 0, "no run completed");
+    check(reads_idle > 0, "no result read");
+    // Summary
+    $display("msr %s: runs %0d, stopped filling %0d, stopped counting %0d, count ends %0d",
+             test_name, host.runs_done, host.stops_filling, host.stops_counting, host.count_ends);
+    $display("msr %s: counted edges %0d, triggers %0d, edges with 16 events %0d", test_name,
+             counted_edges, counted_triggers, density_edges[NUM_CHAN]);
+    $display("msr %s: bins hit R+A %0d A %0d, bin 63 hits R+A %0d A %0d, R+A 0 edges %0d",
+             test_name, bins_hit(ra_hits), bins_hit(a_hits), ra_hits[MSR_BINS-1],
+             a_hits[MSR_BINS-1], zero_ra_edges);
+    $display("msr %s: status compared on %0d edges, done pulses %0d", test_name, status_checks,
+             done_pulses);
+    $display("msr %s: reads idle %0d, busy %0d, clearing %0d, model disagreements %0d", test_name,
+             reads_idle, reads_busy, reads_clearing, model_errors);
+    $display("msr %s: longest read idle %0d, busy %0d, of a total while busy %0d", test_name,
+             latency_idle, latency_busy, latency_total);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
