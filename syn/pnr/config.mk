@@ -21,12 +21,14 @@ export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_64x25.lef \
                           $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
                           $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                           $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                           $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                           $(PLATFORM_DIR)/lef/fakeram_256x64.lef
 export ADDITIONAL_LIBS  = $(LIB_DIR)/fakeram7_64x25.lib \
                           $(LIB_DIR)/fakeram7_256x32.lib \
                           $(LIB_DIR)/fakeram7_2048x39.lib \
                           $(LIB_DIR)/fakeregfile_32x46.lib \
+                          $(LIB_DIR)/fakeregfile_64x64.lib \
                           $(LIB_DIR)/fakeregfile_128x64.lib \
                           $(LIB_DIR)/fakeram_256x64.lib
 
@@ -48,6 +50,12 @@ export MACRO_PLACE_HALO = 2 2
 # core sized by utilization is too short to hold
 ifeq ($(DESIGN_NAME),cm_hist)
 export CORE_ASPECT_RATIO = 2
+endif
+
+# The analyzer's history RAM is 167 um tall beside some 6,000 cells, so its
+# core is three times as tall as it is wide
+ifeq ($(DESIGN_NAME),cm_msr)
+export CORE_ASPECT_RATIO = 3
 endif
 
 # Sample capture has 4,411 port bits around 450 um2 of cells, so its die is
