@@ -3,14 +3,15 @@
 # ============================================================================
 
 [tasks]
-arb
-swap
-release_t1 release
-release_t2 release
-release_t3 release
-cover_arb cover
-cover_release cover
-cover_queue cover
+arb engine
+swap engine
+release_t1 release engine
+release_t2 release engine
+release_t3 release engine
+cover_arb cover engine
+cover_release cover engine
+cover_queue cover engine
+msr
 
 [options]
 arb: mode prove
@@ -25,12 +26,14 @@ cover: mode cover
 cover_arb: depth 26
 cover_release: depth 38
 cover_queue: depth 44
+msr: mode prove
 
 [engines]
 arb: smtbmc yices
 swap: smtbmc yices
 release: abc bmc3
 cover: smtbmc yices
+msr: abc pdr
 
 [script]
 arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
@@ -41,7 +44,9 @@ release_t3: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=3 -D FIXED_TREES_1=
 cover_arb: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D LATENCY_SLACK=0 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
 cover_release: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
 cover_queue: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D COVER_FOCUS -D FIXED_TREES=2 -D FIXED_TREES_1=2 -D FIXED_LATENCY=43 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-prep -top cm_formal_engine
+msr: read_slang -D FORMAL --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+engine: prep -top cm_formal_engine
+msr: prep -top cm_formal_msr
 cover_arb: chformal -cover -remove */u_checker.g_cover[*].cp_release */u_checker.cp_same_edge */u_checker.cp_watch_* */u_checker.cp_queue_two */u_checker.cp_wrap
 cover_release: chformal -cover -remove */u_checker.g_cover[*].cp_grant_at_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_watch_behind */u_checker.cp_queue_two */u_checker.cp_bank_*
 cover_queue: chformal -cover -remove */u_checker.g_cover[*].cp_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_same_edge */u_checker.cp_wrap */u_checker.cp_watch_done */u_checker.cp_bank_*
@@ -55,3 +60,11 @@ rtl/cm_rel.sv
 dv/formal/cm_formal_tree.sv
 dv/formal/cm_formal_checker.sv
 dv/formal/cm_formal_engine.sv
+rtl/sim/cm_ram_1rw.sv
+rtl/sim/cm_ram_1r1w.sv
+rtl/cm_msr.sv
+rtl/cm_msr_history.sv
+rtl/cm_msr_bins.sv
+rtl/cm_msr_totals.sv
+dv/checkers/cm_msr_checker.sv
+dv/formal/cm_formal_msr.sv

@@ -31,9 +31,10 @@ from collections import defaultdict
 from pathlib import Path
 
 BRANCH_MARKS = {"if", "elsif", "else", "case"}
-COVER_FILE = "dv/tb/cm_tb_cover.sv"
+COVER_FILES = ("dv/tb/cm_tb_cover.sv", "dv/checkers/cm_msr_checker.sv")
 COVER_GROUPS = ("cg_class", "cg_release", "cg_node", "cg_ratio", "cg_trees", "cg_ring_wrap",
-                "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm", "cg_multiclass")
+                "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm", "cg_multiclass",
+                "cg_msr", "cg_msr_taps")
 
 
 # ============================================================================
@@ -283,7 +284,7 @@ def main():
     # Cover points
     bins = defaultdict(list)
     for fields, count in points:
-        if fields.get("t") == "covergroup" and relative(fields.get("f", ""), root) == COVER_FILE:
+        if fields.get("t") == "covergroup" and relative(fields.get("f", ""), root) in COVER_FILES:
             group, _, rest = fields.get("h", "").partition(".")
             bins[group].append((rest, count))
     print("\nCover points")

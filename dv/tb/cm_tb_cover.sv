@@ -23,6 +23,19 @@ module cm_tb_cover
   localparam int DROP_LOSS       = 7;
   localparam int DROP_NONE       = -1;
 
+  // Analyzer events of cg_msr
+  localparam int MSR_COVER_SAME_EDGE       = 0;
+  localparam int MSR_COVER_RA_63           = 1;
+  localparam int MSR_COVER_A_63            = 2;
+  localparam int MSR_COVER_SATURATED_BIN   = 3;
+  localparam int MSR_COVER_SATURATED_TOTAL = 4;
+  localparam int MSR_COVER_COUNT_END       = 5;
+  localparam int MSR_COVER_HOST_STOP       = 6;
+  localparam int MSR_RESULT_BIN_63_RA      = 63;
+  localparam int MSR_RESULT_BIN_63_A       = 127;
+  localparam int MSR_RESULT_FIRST_TOTAL    = 128;
+  localparam int MSR_RESULT_LAST_TOTAL     = 131;
+
   // ==========================================================================
   // Cover groups
   // ==========================================================================
@@ -162,6 +175,33 @@ module cm_tb_cover
     }
   endgroup
 
+  // Multiplicity analyzer: the events below, and each refusal of START
+  // (code 0), CLEAR (1) or a configuration write (2) in the state that
+  // cm_regs checked it against; -1 samples neither
+  covergroup cg_msr with function sample (int kind, int refusal, int state);
+    cp_kind: coverpoint kind {
+      bins same_edge_at_p0 = {MSR_COVER_SAME_EDGE};
+      bins ra_bin_63       = {MSR_COVER_RA_63};
+      bins a_bin_63        = {MSR_COVER_A_63};
+      bins saturated_bin   = {MSR_COVER_SATURATED_BIN};
+      bins saturated_total = {MSR_COVER_SATURATED_TOTAL};
+      bins count_time_end  = {MSR_COVER_COUNT_END};
+      bins host_stop       = {MSR_COVER_HOST_STOP};
+    }
+    cp_refusal: coverpoint refusal {
+      bins start  = {0};
+      bins clear  = {1};
+      bins configuration = {2};
+    }
+    cp_state: coverpoint state {
+      bins clearing = {MSR_ST_CLEARING};
+      bins filling  = {MSR_ST_FILLING};
+      bins counting = {MSR_ST_COUNTING};
+      bins draining = {MSR_ST_DRAINING};
+    }
+    refusal_in_state: cross cp_refusal, cp_state;
+  endgroup
+
   cg_class     u_class = new;
   cg_release   u_release = new;
   cg_node      u_node = new;
@@ -174,6 +214,7 @@ module cm_tb_cover
   cg_swap      u_swap = new;
   cg_disarm    u_disarm = new;
   cg_multiclass u_multiclass = new;
+  cg_msr       u_msr = new;
 
   // ==========================================================================
   // Decision strobes
@@ -410,6 +451,110 @@ module cm_tb_cover
         u_timestamp.sample(2);
       end
       entries_seen++;
+    end
+  end
+
+  // ==========================================================================
+  // Multiplicity analyzer
+  // ==========================================================================
+  // The state comes from the analyzer's status port, which shows the state
+  // of the edge before. A transfer completing at x was checked in the cycle
+  // ending with x - 1, so the status of that cycle is the one it met.
+  msr_status_t         msr_status_q;
+  logic [NUM_CHANNELS-1:0] msr_strobe_q;
+  logic [NUM_CHANNELS-1:0] msr_channels;
+  logic [ NUM_CLASSES-1:0] msr_classes;
+  int unsigned         msr_predelay;
+  bit                  msr_stopped;
+  int                  msr_low_result;
+  bit                  msr_low_full;
+
+  function automatic int msr_state(msr_status_t status);
+    if (status.clearing) return MSR_ST_CLEARING;
+    if (status.filling) return MSR_ST_FILLING;
+    if (status.counting) return MSR_ST_COUNTING;
+    if (status.draining) return MSR_ST_DRAINING;
+    return -1;
+  endfunction
+
+  function automatic void msr_write(int unsigned addr, logic [APB_DATA_W-1:0] data, bit refused);
+    bit config_write;
+    config_write = addr == REG_MSR_SELECT || addr == REG_MSR_GATE || addr == REG_MSR_DELAY ||
+                   addr == REG_MSR_COUNT_LO || addr == REG_MSR_COUNT_HI;
+    if (refused && msr_status_q.busy) begin
+      if (addr == REG_MSR_CTRL && data[2:0] == 3'b001) u_msr.sample(-1, 0, msr_state(msr_status_q));
+      if (addr == REG_MSR_CTRL && data[2:0] == 3'b100) u_msr.sample(-1, 1, msr_state(msr_status_q));
+      if (config_write) u_msr.sample(-1, 2, msr_state(msr_status_q));
+    end
+    if (!refused) begin
+      if (addr == REG_MSR_SELECT) begin
+        msr_channels = data[NUM_CHANNELS-1:0];
+        msr_classes  = data[16+:NUM_CLASSES];
+      end
+      if (addr == REG_MSR_GATE) msr_predelay = int'(data[9:0]);
+      if (addr == REG_MSR_CTRL && data[0]) msr_stopped = 1'b0;
+      if (addr == REG_MSR_CTRL && data[1] && (msr_status_q.filling || msr_status_q.counting)) begin
+        msr_stopped = 1'b1;
+      end
+    end
+  endfunction
+
+  // A result is read whole by its low word and then its high word
+  function automatic void msr_read(int unsigned addr, logic [APB_DATA_W-1:0] data);
+    int result;
+    if (addr < MSR_WINDOW || addr >= MSR_WINDOW + 8 * MSR_RESULTS) return;
+    result = int'((addr - MSR_WINDOW) / 8);
+    if ((addr - MSR_WINDOW) % 8 == 0) begin
+      if (result == MSR_RESULT_BIN_63_RA && data != 0) u_msr.sample(MSR_COVER_RA_63, -1, -1);
+      if (result == MSR_RESULT_BIN_63_A && data != 0) u_msr.sample(MSR_COVER_A_63, -1, -1);
+      msr_low_result = result;
+      msr_low_full   = data == '1;
+    end else if (result == msr_low_result && msr_low_full && data[15:0] == '1) begin
+      if (result < MSR_RESULT_FIRST_TOTAL) u_msr.sample(MSR_COVER_SATURATED_BIN, -1, -1);
+      else if (result <= MSR_RESULT_LAST_TOTAL) u_msr.sample(MSR_COVER_SATURATED_TOTAL, -1, -1);
+    end
+  endfunction
+
+  always @(posedge cm_tb.clk or negedge cm_tb.rst_n) begin
+    if (cm_tb.rst_n !== 1'b1) begin
+      msr_status_q   = '0;
+      msr_strobe_q   = '0;
+      msr_channels   = MSR_CHANNELS_RESET;
+      msr_classes    = MSR_CLASSES_RESET;
+      msr_predelay   = int'(MSR_PREDELAY_RESET);
+      msr_stopped    = 1'b0;
+      msr_low_result = -1;
+      msr_low_full   = 1'b0;
+    end else begin
+      int unsigned events;
+      msr_status_t status;
+      status = cm_tb.u_dut.msr_regs_status;
+
+      // The edge before was counted when the status now shows COUNTING
+      events = $countones(msr_strobe_q);
+      if (status.counting && msr_predelay == 0 && events >= 2) begin
+        u_msr.sample(MSR_COVER_SAME_EDGE, -1, -1);
+      end
+      if (status.done_event) begin
+        u_msr.sample(msr_stopped ? MSR_COVER_HOST_STOP : MSR_COVER_COUNT_END, -1, -1);
+      end
+
+      if (cm_tb.psel && cm_tb.penable && cm_tb.pready) begin
+        if (cm_tb.pwrite) msr_write(int'(cm_tb.paddr), cm_tb.pwdata, cm_tb.pslverr === 1'b1);
+        else if (cm_tb.pslverr === 1'b0) msr_read(int'(cm_tb.paddr), cm_tb.prdata);
+      end
+
+      msr_strobe_q = '0;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (msr_channels[ch] &&
+            ((msr_classes[CLASS_GAMMA] && cm_tb.decision_gamma[ch] === 1'b1) ||
+             (msr_classes[CLASS_NEUTRON] && cm_tb.decision_neutron[ch] === 1'b1) ||
+             (msr_classes[CLASS_PILEUP] && cm_tb.decision_pileup[ch] === 1'b1) ||
+             (msr_classes[CLASS_SATURATED] && cm_tb.decision_saturated[ch] === 1'b1))) begin
+          msr_strobe_q[ch] = 1'b1;
+        end
+      end
+      msr_status_q = status;
     end
   end
 
