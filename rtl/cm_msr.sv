@@ -338,7 +338,10 @@ module cm_msr
   count_t tap_a_enter;
   count_t tap_a_leave;
 
-  assign history_run = (run_state_q != RUN_IDLE) && (run_state_q != RUN_CLEARING);
+  // The history is held in the cycle of start_q, because a tap's countdown
+  // left running from the last run could otherwise set its fetch flag there
+  // and read a word of that run in the start cycle
+  assign history_run = (run_state_q != RUN_IDLE) && (run_state_q != RUN_CLEARING) && !start_q;
 
   cm_msr_history #(
       .HISTORY_WORDS(HISTORY_WORDS),
