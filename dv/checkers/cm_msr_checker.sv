@@ -63,6 +63,21 @@ module cm_msr_checker
     input logic [MSR_BIN_W-1:0] bins_a_sweep_bin,
     input logic bins_ra_update_write,
     input logic bins_a_update_write,
+`ifdef FORMAL
+    input logic                                                command_start,
+    input logic [                                 MSR_DELAY_W:0] run_phase,
+    input logic [                                  NUM_CHAN-1:0] event_bits,
+    input logic [                               MSR_EVENT_W-1:0] group_sum,
+    input logic [(MSR_EDGES_PER_WORD-1)*MSR_EVENT_W-1:0]         assembly,
+    input logic [    MSR_EDGES_PER_WORD*MSR_EVENT_W-1:0]         ram_rdata,
+    input logic [    MSR_EDGES_PER_WORD*MSR_EVENT_W-1:0]         ram_words    [HISTORY_WORDS],
+    input logic [3:0][$clog2(DELTA+(1<<MSR_DELAY_W)+(1<<MSR_GATE_W)-1)-1:0] tap_countdown,
+    input logic [3:0]                                            tap_fetch,
+    input logic [3:0]                                            tap_return,
+    input logic [3:0][                                      2:0] tap_position,
+    input logic [3:0][MSR_EDGES_PER_WORD*MSR_EVENT_W-1:0]        tap_next,
+    input logic [3:0][MSR_EDGES_PER_WORD*MSR_EVENT_W-1:0]        tap_word,
+`endif
     input logic totals_busy
 );
 
@@ -381,19 +396,25 @@ module cm_msr_checker
   // Proof environment
   // ==========================================================================
   // Reset is asserted in the first cycle only. The configuration changes
-  // only while the analyzer is idle, and keeps the gates inside the reduced
+  // only between two idle cycles, and keeps the gates inside the reduced
   // history. cm_regs gives no start or clear while busy.
   logic     first_q = 1'b1;
   msr_cfg_t cfg_q;
+  logic     was_idle_q;
 
   always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-    cfg_q   <= regs_msr_cfg_i;
+    first_q    <= 1'b0;
+    cfg_q      <= regs_msr_cfg_i;
+    was_idle_q <= run_state_q == RUN_IDLE;
   end
 
+  // cm_regs takes a configuration write at the edge that completes it, and
+  // refuses it while busy, so the first idle cycle after a run still sees
+  // the configuration of the run. The last window check of a run falls in
+  // that cycle.
   always_comb begin
     assume (rst_ni == !first_q);
-    if (!first_q && run_state_q != RUN_IDLE) assume (regs_msr_cfg_i == cfg_q);
+    if (!first_q && (run_state_q != RUN_IDLE || !was_idle_q)) assume (regs_msr_cfg_i == cfg_q);
     assume (regs_msr_cfg_i.gate != '0);
     assume (int'(regs_msr_cfg_i.delay) >=
             int'(regs_msr_cfg_i.predelay) + int'(regs_msr_cfg_i.gate));
@@ -431,6 +452,283 @@ module cm_msr_checker
                    history_events == port_line_q[PORT_LATENCY-1]);
   ap_history_start :
   assert property (@(posedge clk_i) !rst_ni || history_start == start_line_q[1]);
+
+  // ==========================================================================
+  // Induction helpers
+  // ==========================================================================
+  // Each ties registers of the run state or the history to the run index and
+  // the shadow, so that the window counts close by induction. They are
+  // asserted, and so proved, not assumed.
+  if (DIRECT_SUM) begin : g_induction
+    localparam int unsigned FETCH_LEAD = WORD_EDGES + 1;
+    localparam int unsigned WORD_W = WORD_EDGES * MSR_EVENT_W;
+    localparam int unsigned LAG_W = $bits(tap_countdown[0]);
+    localparam int unsigned DRAIN_LAST = MSR_DRAIN - 1;
+    localparam int unsigned COUNTED_STAGES = DELTA + 3;
+
+    typedef logic [INDEX_W-1:0] index_t;
+    typedef logic [MSR_DELAY_W:0] phase_t;
+
+    if ((HISTORY_WORDS & (HISTORY_WORDS - 1)) != 0) begin : gen_depth_error
+      $error("cm_msr_checker: the proof needs a power-of-two HISTORY_WORDS, not %0d", HISTORY_WORDS);
+    end
+
+    // Remainder and quotient by the word length, by restoring subtraction
+    function automatic index_t word_remainder(input index_t value);
+      index_t rest;
+      rest = value;
+      for (int step = INDEX_W - 3; step >= 0; step--) begin
+        if (rest >= index_t'(WORD_EDGES << step)) rest = rest - index_t'(WORD_EDGES << step);
+      end
+      return rest;
+    endfunction
+
+    function automatic index_t word_quotient(input index_t value);
+      index_t rest;
+      index_t quotient;
+      rest     = value;
+      quotient = '0;
+      for (int step = INDEX_W - 3; step >= 0; step--) begin
+        if (rest >= index_t'(WORD_EDGES << step)) begin
+          rest     = rest - index_t'(WORD_EDGES << step);
+          quotient = quotient | index_t'(1 << step);
+        end
+      end
+      return quotient;
+    endfunction
+
+    // Shadow edge at an age, 0 past the shift register
+    function automatic count_t aged(input count_t [SHIFT_EDGES-1:0] ages, input index_t age);
+      return (age < index_t'(SHIFT_EDGES)) ? ages[age] : '0;
+    endfunction
+
+    function automatic count_t element(input logic [WORD_W-1:0] word, input int unsigned index);
+      return word[index*MSR_EVENT_W+:MSR_EVENT_W];
+    endfunction
+
+    // Run index, frame and lags
+    index_t                 run_index;
+    index_t                 slot;
+    index_t                 fill;
+    phase_t                 fill_last;
+    index_t [TAPS-1:0]      tap_lag;
+    index_t [TAPS-1:0]      first_read;
+    index_t [TAPS-1:0]      read_offset;
+    count_t [SHIFT_EDGES-1:0] ages;
+
+    assign run_index = run_index_q;
+    assign slot      = index_t'(frame_slot);
+    assign fill      = fill_edges;
+    assign fill_last = phase_t'(regs_msr_cfg_i.delay) + phase_t'(regs_msr_cfg_i.gate) - 1'b1;
+    assign ages      = g_direct.edge_age_q;
+
+    assign tap_lag[0] = index_t'(DELTA) + index_t'(regs_msr_cfg_i.predelay);
+    assign tap_lag[1] = tap_lag[0] + index_t'(regs_msr_cfg_i.gate);
+    assign tap_lag[2] = index_t'(DELTA) + index_t'(regs_msr_cfg_i.delay);
+    assign tap_lag[3] = tap_lag[2] + index_t'(regs_msr_cfg_i.gate);
+
+    // A tap reads first in its own slot at or after its lag less the fetch
+    // lead, and then once a frame, read_offset words behind the writer
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_first_read
+      assign first_read[tap] = tap_lag[tap] - index_t'(FETCH_LEAD) +
+          word_remainder(index_t'(tap + 1 + 9 * WORD_EDGES) - tap_lag[tap]);
+      assign read_offset[tap] = word_quotient(first_read[tap]);
+    end
+
+    // Command line and popcount
+    logic command_line;
+    logic popcount_line;
+
+    assign command_line  = start_line_q[0] == command_start && start_line_q[1] == history_start;
+    assign popcount_line = port_line_q[0] == count_t'($countones(event_bits)) &&
+                           port_line_q[1] == group_sum && port_line_q[2] == history_events;
+
+    // Run state against the run index
+    logic run_shape;
+    logic run_start;
+    logic run_fill;
+    logic run_count;
+    logic run_history;
+
+    assign run_shape = run_state_q <= RUN_DRAINING &&
+        (run_state_q != RUN_CLEARING || run_phase <= phase_t'(MSR_SWEEP)) &&
+        (run_state_q != RUN_DRAINING || run_phase <= phase_t'(DRAIN_LAST)) &&
+        (run_state_q != RUN_FILLING || run_phase <= fill_last) &&
+        run_index <= CYCLE_LAST;
+    assign run_start =
+        (!command_start || (run_state_q == RUN_FILLING && run_phase == fill_last &&
+                            !history_start && !in_run_q)) &&
+        (!history_start || (!in_run_q && !command_start &&
+                            ((run_state_q == RUN_FILLING && run_phase == fill_last - 1'b1) ||
+                             (run_state_q == RUN_DRAINING && run_phase == phase_t'(DRAIN_LAST)))));
+    assign run_fill = !in_run_q || run_state_q != RUN_FILLING ||
+                      phase_t'(run_index) + 2'd2 + run_phase == fill_last;
+    assign run_count = !in_run_q || run_state_q != RUN_COUNTING || run_index + 2'd2 >= fill;
+    assign run_history =
+        (!in_run_q || (run_state_q != RUN_CLEARING && !command_start && !history_start)) &&
+        (in_run_q || command_start || history_start ||
+         run_state_q == RUN_IDLE || run_state_q == RUN_CLEARING);
+
+    // Counted flags of the pipeline. Stage j holds the run state of j edges
+    // ago, so its flag is set only for an edge of the counting period.
+    logic [COUNTED_STAGES:1] stage_counted;
+    logic                   counted_stages;
+
+    assign stage_counted[1] = group_counted;
+    assign stage_counted[2] = edge_counted;
+    for (genvar stage = 0; stage < DELTA; stage++) begin : g_stage
+      assign stage_counted[stage+3] = trigger_line[stage*EDGE_W+EDGE_W-1];
+    end
+    assign stage_counted[COUNTED_STAGES] = trigger_counted;
+
+    always_comb begin
+      counted_stages = 1'b1;
+      for (int stage = 1; stage <= COUNTED_STAGES; stage++) begin
+        if (stage_counted[stage] &&
+            !(in_run_q && (run_state_q == RUN_COUNTING || run_state_q == RUN_DRAINING) &&
+              run_index + 2'd2 >= fill + index_t'(stage) &&
+              !(run_state_q == RUN_DRAINING &&
+                phase_t'(stage) + run_phase <= phase_t'(DRAIN_LAST)))) begin
+          counted_stages = 1'b0;
+        end
+      end
+    end
+
+    // Writer, assembly word and RAM words
+    logic frame;
+    logic assembled;
+    logic memory;
+
+    always_comb begin
+      frame = slot == word_remainder(run_index) &&
+              history_write_addr == ADDR_W'(word_quotient(run_index));
+      for (int word = 0; word < HISTORY_WORDS; word++) begin
+        if (written_q[word] != (run_index >= index_t'(WORD_EDGES * word + WORD_EDGES))) begin
+          frame = 1'b0;
+        end
+      end
+      for (int age = 0; age < SHIFT_EDGES; age++) begin
+        if (index_t'(age) >= run_index && ages[age] != '0) frame = 1'b0;
+      end
+      frame = !in_run_q || frame;
+    end
+
+    always_comb begin
+      assembled = 1'b1;
+      for (int index = 0; index < WORD_EDGES - 1; index++) begin
+        if (index_t'(index) + slot >= index_t'(WORD_EDGES - 1) &&
+            assembly[index*MSR_EVENT_W+:MSR_EVENT_W] != ages[WORD_EDGES-2-index]) begin
+          assembled = 1'b0;
+        end
+      end
+      assembled = !in_run_q || assembled;
+    end
+
+    // The word at address a was written d + 1 words ago, d counted back from
+    // the word being assembled
+    always_comb begin
+      logic [ADDR_W-1:0] back;
+      memory = 1'b1;
+      for (int word = 0; word < HISTORY_WORDS; word++) begin
+        back = history_write_addr - 1'b1 - ADDR_W'(word);
+        for (int index = 0; index < WORD_EDGES; index++) begin
+          if (written_q[word] &&
+              element(ram_words[word], index) !=
+              aged(ages, slot + index_t'(WORD_EDGES - 1) + index_t'(WORD_EDGES) * index_t'(back) -
+                   index_t'(index))) begin
+            memory = 1'b0;
+          end
+        end
+      end
+      memory = !in_run_q || memory;
+    end
+
+    // Taps
+    logic [TAPS-1:0] tap_flags;
+    logic [TAPS-1:0] tap_count;
+    logic [TAPS-1:0] tap_address;
+    logic [TAPS-1:0] tap_buffer;
+
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+      index_t lag;
+      index_t first;
+      index_t phase;
+
+      assign lag   = tap_lag[tap];
+      assign first = first_read[tap];
+      assign phase = word_remainder(slot + index_t'(WORD_EDGES - tap));
+
+      assign tap_flags[tap] = in_run_q ?
+          (tap_fetch[tap] == (run_index + index_t'(FETCH_LEAD) >= lag) &&
+           tap_live[tap] == (run_index >= lag) &&
+           tap_return[tap] == (run_index >= first + 1'b1 && phase == index_t'(1))) :
+          (!tap_fetch[tap] && !tap_live[tap] && !tap_return[tap]);
+
+      assign tap_count[tap] = !in_run_q ||
+          (tap_live[tap] ? 3'(word_remainder(run_index - lag)) == tap_position[tap] :
+                           (tap_position[tap] == '0 &&
+                            tap_countdown[tap] == LAG_W'(lag) - LAG_W'(run_index)));
+
+      assign tap_address[tap] = !in_run_q ||
+          tap_addr[tap] == (tap_fetch[tap] ?
+                            history_write_addr - ADDR_W'(read_offset[tap]) +
+                            ADDR_W'(slot > index_t'(tap)) : '0);
+
+      // A returning word is read_offset words old, next_q holds the last
+      // returned word and word_q the word being shifted out
+      always_comb begin
+        tap_buffer[tap] = 1'b1;
+        for (int index = 0; index < WORD_EDGES; index++) begin
+          if (tap_return[tap] &&
+              element(ram_rdata, index) != aged(ages, first - index_t'(index))) begin
+            tap_buffer[tap] = 1'b0;
+          end
+          if (run_index >= first + 2'd2 &&
+              element(tap_next[tap], index) !=
+              aged(ages, first + 1'b1 + word_remainder(phase + index_t'(WORD_EDGES - 2)) -
+                   index_t'(index))) begin
+            tap_buffer[tap] = 1'b0;
+          end
+          if (tap_live[tap] && index + int'(tap_position[tap]) < WORD_EDGES &&
+              element(tap_word[tap], index) != aged(ages, lag - 1'b1 - index_t'(index))) begin
+            tap_buffer[tap] = 1'b0;
+          end
+        end
+        tap_buffer[tap] = !in_run_q || tap_buffer[tap];
+      end
+    end
+
+    ah_command_line :
+    assert property (@(posedge clk_i) !rst_ni || command_line);
+    ah_popcount_line :
+    assert property (@(posedge clk_i) !rst_ni || popcount_line);
+    ah_run_shape :
+    assert property (@(posedge clk_i) !rst_ni || run_shape);
+    ah_run_start :
+    assert property (@(posedge clk_i) !rst_ni || run_start);
+    ah_run_fill :
+    assert property (@(posedge clk_i) !rst_ni || run_fill);
+    ah_run_count :
+    assert property (@(posedge clk_i) !rst_ni || run_count);
+    ah_run_history :
+    assert property (@(posedge clk_i) !rst_ni || run_history);
+    ah_counted_stages :
+    assert property (@(posedge clk_i) !rst_ni || counted_stages);
+    ah_frame :
+    assert property (@(posedge clk_i) !rst_ni || frame);
+    ah_assembly :
+    assert property (@(posedge clk_i) !rst_ni || assembled);
+    ah_memory :
+    assert property (@(posedge clk_i) !rst_ni || memory);
+    ah_tap_flags :
+    assert property (@(posedge clk_i) !rst_ni || &tap_flags);
+    ah_tap_count :
+    assert property (@(posedge clk_i) !rst_ni || &tap_count);
+    ah_tap_address :
+    assert property (@(posedge clk_i) !rst_ni || &tap_address);
+    ah_tap_buffer :
+    assert property (@(posedge clk_i) !rst_ni || &tap_buffer);
+  end
 
 `else
   // ==========================================================================
@@ -654,5 +952,26 @@ bind cm_msr cm_msr_checker #(
     .bins_a_sweep_bin    (u_bins_a.sweep_bin_q),
     .bins_ra_update_write(u_bins_ra.write_valid_q),
     .bins_a_update_write (u_bins_a.write_valid_q),
+`ifdef FORMAL
+    .command_start       (start_q),
+    .run_phase           (phase_q),
+    .event_bits          (event_q),
+    .group_sum           (group_sum),
+    .assembly            (u_history.assembly_q),
+    .ram_rdata           (u_history.ram_rdata),
+    .ram_words           (u_history.u_ram.memory_q),
+    .tap_countdown       ({u_history.g_tap[3].lag_left_q, u_history.g_tap[2].lag_left_q,
+                           u_history.g_tap[1].lag_left_q, u_history.g_tap[0].lag_left_q}),
+    .tap_fetch           ({u_history.g_tap[3].fetch_q, u_history.g_tap[2].fetch_q,
+                           u_history.g_tap[1].fetch_q, u_history.g_tap[0].fetch_q}),
+    .tap_return          ({u_history.g_tap[3].return_q, u_history.g_tap[2].return_q,
+                           u_history.g_tap[1].return_q, u_history.g_tap[0].return_q}),
+    .tap_position        ({u_history.g_tap[3].position_q, u_history.g_tap[2].position_q,
+                           u_history.g_tap[1].position_q, u_history.g_tap[0].position_q}),
+    .tap_next            ({u_history.g_tap[3].next_q, u_history.g_tap[2].next_q,
+                           u_history.g_tap[1].next_q, u_history.g_tap[0].next_q}),
+    .tap_word            ({u_history.g_tap[3].word_q, u_history.g_tap[2].word_q,
+                           u_history.g_tap[1].word_q, u_history.g_tap[0].word_q}),
+`endif
     .totals_busy         (u_totals.busy_o)
 );
