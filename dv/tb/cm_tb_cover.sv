@@ -515,6 +515,9 @@ module cm_tb_cover
     end
   endfunction
 
+  // The analyzer's status is a net inside cm_top, which a netlist does not
+  // keep, so the gate-level build samples none of these points
+`ifndef GATE_LEVEL
   always @(posedge cm_tb.clk or negedge cm_tb.rst_n) begin
     if (cm_tb.rst_n !== 1'b1) begin
       msr_status_q   = '0;
@@ -557,5 +560,6 @@ module cm_tb_cover
       msr_status_q = status;
     end
   end
+`endif
 
 endmodule

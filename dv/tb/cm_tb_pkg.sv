@@ -49,6 +49,24 @@ package cm_tb_pkg;
   import "DPI-C" function void cm_model_ratio_log(input string path);
 
   // ==========================================================================
+  // Multiplicity analyzer model
+  // ==========================================================================
+  import "DPI-C" function void cm_msr_edge(
+    input longint edge_k, input int unsigned neutron, input int unsigned gamma,
+    input int unsigned pileup, input int unsigned saturated, input longint unsigned ts);
+  import "DPI-C" function int cm_msr_cfg_error();
+  import "DPI-C" function int cm_msr_busy_window(input longint first, input longint last);
+  import "DPI-C" function int unsigned cm_msr_status(input longint edge_k);
+  import "DPI-C" function int unsigned cm_msr_register(input int addr);
+  import "DPI-C" function longint cm_msr_last_edge();
+  import "DPI-C" function longint unsigned cm_msr_result(input int r);
+  import "DPI-C" function longint unsigned cm_msr_result_at(input int r, input longint edge_k);
+  import "DPI-C" function void cm_msr_preset(input int r, input longint unsigned value);
+  import "DPI-C" function void cm_msr_run(
+    output longint n0, output longint c0, output longint u, output int runs);
+  import "DPI-C" function int cm_msr_done_count();
+
+  // ==========================================================================
   // Pulse generator
   // ==========================================================================
   import "DPI-C" function void pg_reset(input int unsigned seed);
@@ -59,6 +77,9 @@ package cm_tb_pkg;
   import "DPI-C" function int pg_truth(
     input int ch, input int index, output real start, output real amplitude);
   import "DPI-C" function int pg_count(input int ch);
+  import "DPI-C" function void pg_burst_set(input string key, input real value);
+  import "DPI-C" function int pg_burst_count();
+  import "DPI-C" function int pg_burst_truth(input int index, output real start, output int detected);
 
   // ==========================================================================
   // Timing inside a cycle
@@ -124,6 +145,14 @@ package cm_tb_pkg;
   localparam int RING_WMARK         = 'h18;
   localparam int RING_DROPS         = 'h1C;
 
+  localparam int REG_MSR_CTRL       = 'h200;
+  localparam int REG_MSR_STATUS     = 'h204;
+  localparam int REG_MSR_SELECT     = 'h208;
+  localparam int REG_MSR_GATE       = 'h20C;
+  localparam int REG_MSR_DELAY      = 'h210;
+  localparam int REG_MSR_COUNT_LO   = 'h214;
+  localparam int REG_MSR_COUNT_HI   = 'h218;
+
   localparam int CH_BASE            = 'h400;
   localparam int CH_STRIDE          = 'h40;
   localparam int CH_CTRL            = 'h00;
@@ -143,6 +172,7 @@ package cm_tb_pkg;
   localparam int CH_OVERRUNS        = 'h38;
   localparam int CH_UNDERRUNS       = 'h3C;
 
+  localparam int MSR_WINDOW         = 'h0800;
   localparam int HIST_WINDOW        = 'h4000;
   localparam int MODEL_WINDOW       = 'h8000;
   localparam int MODEL_TREE_STRIDE  = 'h200;
@@ -164,6 +194,15 @@ package cm_tb_pkg;
   localparam int IRQ_FAB_DROP         = 10;
   localparam int IRQ_LOSS             = 12;
   localparam int IRQ_BANK_DRAINED     = 13;
+  localparam int IRQ_MSR_DONE         = 14;
+
+  localparam int MSR_ST_BUSY          = 0;
+  localparam int MSR_ST_CLEARING      = 1;
+  localparam int MSR_ST_FILLING       = 2;
+  localparam int MSR_ST_COUNTING      = 3;
+  localparam int MSR_ST_DRAINING      = 4;
+  localparam int MSR_ST_DONE          = 8;
+  localparam int MSR_ST_SATURATED     = 9;
 
   localparam int BANK_STANDBY         = 0;
   localparam int BANK_ACTIVE          = 1;

@@ -743,7 +743,7 @@ module cm_tb_test
                                       'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h00030000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00040000, "VERSION");
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
@@ -785,7 +785,7 @@ module cm_tb_test
   endtask
 
   task automatic refused_accesses();
-    int unsigned unmapped[6] = '{'h008C, 'h0180, 'h0200, 'h0800, 'h8000 + 'hFC, 'h8000 + 'h180};
+    int unsigned unmapped[6] = '{'h008C, 'h0180, 'h021C, 'h0C28, 'h8000 + 'hFC, 'h8000 + 'h180};
     // Unmapped reads and writes
     foreach (unmapped[index]) begin
       cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);
@@ -1307,6 +1307,7 @@ module cm_tb_test
   `include "cm_tb_test_bank.svh"
   `include "cm_tb_test_multiclass.svh"
   `include "cm_tb_test_hist.svh"
+  `include "cm_tb_test_msr.svh"
 
   // ==========================================================================
   // Selection
@@ -1364,6 +1365,11 @@ module cm_tb_test
     TEST_MULTICLASS_DECISIONS,
     TEST_MULTICLASS_DISARM_RACE,
     TEST_HIST_SATURATION,
+    TEST_MSR_SUSTAINED,
+    TEST_MSR_EDGES,
+    TEST_MSR_REGISTERS,
+    TEST_MSR_SATURATION,
+    TEST_MSR_RESET,
     TEST_NONE
   } test_e;
 
@@ -1424,6 +1430,11 @@ module cm_tb_test
       "multiclass_decisions":     return TEST_MULTICLASS_DECISIONS;
       "multiclass_disarm_race":   return TEST_MULTICLASS_DISARM_RACE;
       "hist_saturation":          return TEST_HIST_SATURATION;
+      "msr_sustained":            return TEST_MSR_SUSTAINED;
+      "msr_edges":                return TEST_MSR_EDGES;
+      "msr_registers":            return TEST_MSR_REGISTERS;
+      "msr_saturation":           return TEST_MSR_SATURATION;
+      "msr_reset":                return TEST_MSR_RESET;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1734,6 +1745,38 @@ module cm_tb_test
   initial begin : p_hist_saturation
     wait (run_test == TEST_HIST_SATURATION);
     hist_saturation();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_msr_sustained
+    wait (run_test == TEST_MSR_SUSTAINED);
+    msr_sustained_settings();
+    cm_tb.cycle_budget = 600000 + 3 * (msr_plus_count + longint'(msr_plus_d) + longint'(msr_plus_g) + 30000);
+    msr_sustained();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_msr_edges
+    wait (run_test == TEST_MSR_EDGES);
+    msr_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_msr_registers
+    wait (run_test == TEST_MSR_REGISTERS);
+    msr_registers();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_msr_saturation
+    wait (run_test == TEST_MSR_SATURATION);
+    msr_saturation();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_msr_reset
+    wait (run_test == TEST_MSR_RESET);
+    msr_reset();
     run_done = 1'b1;
   end
 

@@ -131,7 +131,7 @@
     // Read-only registers refuse writes and keep their value
     foreach (read_only[index]) regs_write(read_only[index], 'hFFFF_FFFF, 'hF, 1'b1, 1'b1, "read-only");
     regs_check(REG_ID, 'h4350_5344, "ID after a write");
-    regs_check(REG_VERSION, 'h0003_0000, "VERSION after a write");
+    regs_check(REG_VERSION, 'h0004_0000, "VERSION after a write");
     regs_check(REG_BANK_STATUS, 'h10, "BANK_STATUS after a write");
 
     // Counters take any write as a clear
@@ -198,7 +198,7 @@
       regs_check(REG_SYNC_HI, strobe_merge(hi, value, strb) & 'hFFFF, "SYNC_HI");
     end
     regs_write(REG_IRQ_ENABLE, 'hFFFF_FFFF, 'hF, 1'b1, 1'b0, "IRQ_ENABLE");
-    regs_check(REG_IRQ_ENABLE, 'h3FFF, "IRQ_ENABLE");
+    regs_check(REG_IRQ_ENABLE, 'h7FFF, "IRQ_ENABLE");
     regs_write(REG_IRQ_ENABLE, 0, 'h2, 1'b1, 1'b0, "IRQ_ENABLE byte 1");
     regs_check(REG_IRQ_ENABLE, 'h00FF, "IRQ_ENABLE byte 1");
     regs_write(REG_IRQ_ENABLE, 0, 'hF, 1'b1, 1'b0, "IRQ_ENABLE 0");
@@ -477,7 +477,7 @@
   // ==========================================================================
   task automatic regs_windows();
     int unaligned[8] = '{'h0001, 'h000A, 'h0103, 'h0402, 'h0433, 'h4002, 'h8001, 'h8103};
-    int unmapped[9] = '{'h008C, 'h0090, 'h00FC, 'h0180, 'h03FC, 'h0800, 'h3FFC, 'h80FC, 'hFFFC};
+    int unmapped[9] = '{'h008C, 'h0090, 'h00FC, 'h0180, 'h03FC, 'h0C28, 'h3FFC, 'h80FC, 'hFFFC};
     int node;
     int leaf;
     node = MODEL_WINDOW + 5 * MODEL_TREE_STRIDE + 4 * 10;
