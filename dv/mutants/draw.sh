@@ -4,8 +4,9 @@
 # ============================================================================
 # Prints FILE:LINE KIND for every drawn line. The same seed gives the same lines
 # for the same tree. The second argument picks the set: release (the thirty
-# lines of every unit), bank (the bank logic of the second model bank) or
-# multiclass (the logic of multi-class models).
+# lines of every unit), bank (the bank logic of the second model bank),
+# multiclass (the logic of multi-class models) or msr (the multiplicity
+# analyzer).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=${1:-77031}
@@ -40,6 +41,19 @@ if [ "$set_name" = multiclass ]; then
   both --match score rtl/cm_tree.sv
   both --match class rtl/cm_regs_bank.sv
   draw data 1 --match model_class rtl/cm_dma_format.sv rtl/cm_fab_stage.sv
+  exit 0
+fi
+
+# Multiplicity analyzer: the unit's control and history, its results, and its
+# register block
+if [ "$set_name" = msr ]; then
+  both rtl/cm_msr.sv rtl/cm_msr_history.sv
+  both rtl/cm_msr_bins.sv rtl/cm_msr_totals.sv
+  draw control 1 rtl/cm_regs_msr.sv
+  # The first data line drawn is the empty default arm of a case, which takes
+  # no usual fault, and every other seed draws it too, so the second line of
+  # a draw of two stands in for it
+  draw data 2 rtl/cm_regs_msr.sv | tail -n 1
   exit 0
 fi
 
