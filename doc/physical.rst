@@ -30,6 +30,7 @@ cm_dma      AXI4 ring writer                                   none
 cm_arb      holding slots and arbiter                          none
 cm_pair     cm_front, cm_wbuf and cm_feat of pair 0            2
 cm_fab      record queues, capture reader and staging buffer   1
+cm_msr      multiplicity analyzer, history and bin RAMs        3
 ==========  =================================================  ==============
 
 cm_pair (rtl/cm_pair.sv) holds the three units of one channel pair, and
@@ -41,7 +42,8 @@ fakeregfile_128x64 macro behind cm_ram_1r1w.
 cm_tree holds twelve macros for each of the two model banks and three for
 its record buffer. A bank takes one to four macros for the node memory of
 each level and one fakeram7_2048x39 for its leaf pairs. The 27 macros fit
-the core at the shared settings.
+the core at the shared settings. cm_msr holds one fakeram7_2048x39 for its
+history and one fakeregfile_64x64 for each of its two histograms.
 
 2 Constraints
 =============
@@ -75,12 +77,12 @@ Variable                Value                          Reason
 CORNER, CORNERS         WC, and WC BC                  sign-off at both corners
 WC_LIB_FILES,           cells of the corner and the    the macros have one
 BC_LIB_FILES            macro Liberty files            Liberty view
-ADDITIONAL_LEFS,        the six macros in use
+ADDITIONAL_LEFS,        the seven macros in use
 ADDITIONAL_LIBS
 GDS_ALLOW_EMPTY         fake.*                         the macros have no GDS
 CORE_UTILIZATION        40 (12 for cm_adc)             cm_adc is sized for its
                                                        4,411 port bits
-CORE_ASPECT_RATIO       2 for cm_hist                  the 166 um bin RAMs
+CORE_ASPECT_RATIO       2 for cm_hist, 3 for cm_msr    the 167 um tall RAMs
 PLACE_DENSITY           0.60
 MACRO_PLACE_HALO        2 2
 PLACE_PINS_ARGS         every track                    cm_regs has 4,850 port
@@ -109,6 +111,9 @@ Every block but cm_hist was laid out from the RTL of the two model banks
 bank logic, but were laid out again because the bank fields widened the
 configuration types at their ports. cm_hist keeps the figures of its earlier
 layout, because its RTL and the package types it uses have not changed since.
+cm_msr and cm_regs were laid out from the RTL of the multiplicity analyzer,
+cm_msr on the final RTL of this tree. The rows of the other blocks are those
+of their earlier layouts.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
@@ -116,20 +121,22 @@ Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC 
 cm_tree     31,816      27    22,829    41.1     296.5      39.9     975.4      17.5         0    0  pass
 cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
 cm_rel       9,736       0     1,330    42.1     290.0      74.6     925.9      33.8         0    0  pass
-cm_regs     43,362       0     5,923    45.8     317.0      84.4     930.6      36.9         0    0  pass
+cm_regs     44,857       0     6,151    45.8     348.6      84.4     949.0      39.9         0    0  pass
 cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
 cm_dma      23,066       0     3,277    42.7     104.1      59.3     828.5      26.2         0    0  pass
 cm_arb      21,506       0     2,831    45.1     635.5      82.3    1252.8      35.7         0    0  pass
 cm_pair     14,956       2     3,458    42.4     141.2      44.9     645.0      19.1         0    0  pass
 cm_fab      19,931       1     3,085    44.2     835.7      55.7    1031.7      15.8         0    0  pass
+cm_msr      10,028       3     4,932    41.4     292.8      57.8    1111.7      15.8         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
 The layouts ran on a shared 8-core machine with a load average of 8 to 20.
 make pnr laid out cm_tree alone with four threads in 1.5 minutes. cm_regs,
 cm_arb, cm_fab, cm_dma, cm_rel and cm_time took 9.5 minutes two at a time,
 each layout with two threads, and cm_pair and cm_adc 1 minute in the same
-way.
+way. cm_msr and cm_regs took 10 minutes two at a time with three threads
+each, and cm_msr alone 5 minutes with two.
 
 5 Equivalence and gate level
 ============================
@@ -138,7 +145,8 @@ make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
 following table. The nine blocks laid out from the RTL of the two model
 banks were checked on their new layouts, which took 2 minutes, and cm_hist
-on its earlier one.
+on its earlier one. cm_msr and cm_regs were checked on their layouts of the
+multiplicity analyzer.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -153,6 +161,7 @@ cm_dma      none                equivalent
 cm_arb      none                equivalent
 cm_pair     2                   equivalent
 cm_fab      1                   equivalent
+cm_msr      3                   equivalent
 ==========  ==================  ===========
 
 The check runs in mode replace with registers free, so a register may be

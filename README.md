@@ -8,8 +8,9 @@ trees of depth 6, and drives one decision strobe per pulse exactly L cycles
 after the pulse's trigger sample. Decision records are written to an event
 ring in system memory over AXI4, the raw waveforms of selected classes to a
 waveform ring, and records are binned into an on-chip score-versus-energy
-histogram. One 533.33 MHz clock serves the datapath, the APB4 slave and the
-AXI4 master. The target process is ASAP7.
+histogram. An on-chip multiplicity shift-register analyzer counts the
+coincidences among the strobes. One 533.33 MHz clock serves the datapath, the
+APB4 slave and the AXI4 master. The target process is ASAP7.
 
 ## Block diagram
 
@@ -36,14 +37,17 @@ AXI4 master. The target process is ASAP7.
         |     37-bit ratio compare, four class scores, margin, class map
         |  decision record                  |
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
-        |                at trigger + L     |
+        |                at trigger + L     |            |
+        |                                   |         cm_msr  popcount, 2048 x 35 history
+        |                                   |                 RAM, four taps, R+A and A
+        |                                   |                 gates, 2 x 64 bins, totals
         +--> cm_fab  --> event queue -------|--------> cm_dma --> AXI4
                      --> capture requests --+ reader,      event ring
                          staging buffer (128x64) ------>  waveform ring
                      --> hist queue  --> cm_hist (64 x 64 bins)
      cm_regs  APB4 registers, model and histogram windows, counters,
               interrupts, L_min and dead-time computation, bank swap
-              at a timestamp and drain
+              at a timestamp and drain, analyzer registers and window
 ```
 
 ## Features
@@ -85,6 +89,14 @@ AXI4 master. The target process is ASAP7.
   waveform headers carry the winning model class, and the record's score and
   the histogram's score axis carry the margin. A one-class bank decides as
   the released one-score model, with the same L_min.
+- Multiplicity shift-register analyzer on the decision strobes. Every
+  selected strobe of a selected channel is a trigger, and its R+A gate
+  (predelay P, gate G) and A gate (long delay D) are counted from a history
+  of 14,336 edges in one RAM, which takes sixteen events on every edge
+  without a stall. Two 64-bin histograms of 48-bit saturating bins and four
+  totals (triggers, both multiplicity sums, counted edges) add up over runs
+  of a set count time or until a host stop, and are read over APB while it
+  runs.
 
 The ports, registers, record and entry formats and every timing rule are
 given in the Comrie-PSD Interface Specification. The units are described in
