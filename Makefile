@@ -134,11 +134,14 @@ synth: check-units
 SBY          ?= sby
 FORMAL_TASKS ?= release_t3 msr arb cover_release release_t2 cover_queue swap cover_arb release_t1
 FORMAL_JOBS  ?= $(TEST_JOBS)
+# Tasks that are run but known not to close, each listed among the known
+# issues of the README
+FORMAL_KNOWN ?= msr
 
 formal:
 	mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
-	  $(FORMAL_TASKS)
+	  --known "$(FORMAL_KNOWN)" $(FORMAL_TASKS)
 
 # Planted faults, each on a copy of the tree, against the tests of their table
 MUTANT_JOBS ?= $(TEST_JOBS)

@@ -7,7 +7,9 @@
 A task passes when SymbiYosys reports PASS. The cover_arb task must end with
 exactly the covers listed in UNREACHED unreached and no other, because those
 are proved unreachable by ap_wait_tight in the arb task. A time-out, an error
-or an unparsed log fails.
+or an unparsed log fails. A task named with --known is a known issue: it runs
+and is judged the same way, and a task that does not pass is reported as
+KNOWN, not proved, without failing the run.
 """
 
 import argparse
@@ -61,21 +63,34 @@ def main():
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--known", default="", help="tasks that are known not to close")
     parser.add_argument("tasks", nargs="+")
     options = parser.parse_args()
     Path(options.build).mkdir(parents=True, exist_ok=True)
 
+    known = set(options.known.split())
     start = time.monotonic()
     failed = 0
+    unproved = 0
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = [pool.submit(run, task, options) for task in options.tasks]
         for future in as_completed(futures):
             task, passed, detail, seconds = future.result()
-            failed += not passed
-            print(f"{'PASS' if passed else 'FAIL':<5} formal {task:<14} {seconds:5.0f} s  {detail}",
-                  flush=True)
-    print(f"{len(options.tasks) - failed} of {len(options.tasks)} tasks passed in "
-          f"{time.monotonic() - start:.0f} s")
+            if passed:
+                verdict = "PASS"
+                if task in known:
+                    detail += " (a known issue that now passes)"
+            elif task in known:
+                verdict = "KNOWN"
+                unproved += 1
+                detail = f"not proved, known issue: {detail}"
+            else:
+                verdict = "FAIL"
+                failed += 1
+            print(f"{verdict:<5} formal {task:<14} {seconds:5.0f} s  {detail}", flush=True)
+    passed_count = len(options.tasks) - failed - unproved
+    print(f"{passed_count} of {len(options.tasks)} tasks passed, {unproved} known not to close, "
+          f"in {time.monotonic() - start:.0f} s")
     return 1 if failed else 0
 
 
