@@ -866,5 +866,10 @@ cm_regs_checker        APB4 protocol, transfer bound, windows, 40-cycle calc,
                        drain length, tree counts within T_max, page writes
                        and window accesses of a standby bank while running,
                        swap time stable while armed
+cm_msr_checker         window counts against a shadow of the events and never
+                       below zero, first counted edge, RAM schedule, taps
+                       reading only words of their run, configuration
+                       constant and no start or clear while busy, nothing in
+                       flight at idle, the clear sweep, one response per read
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================

@@ -12,6 +12,7 @@ dv/gate/fakeram7_64x25.sv
 dv/gate/fakeram7_256x32.sv
 dv/gate/fakeram7_2048x39.sv
 dv/gate/fakeregfile_32x46.sv
+dv/gate/fakeregfile_64x64.sv
 dv/gate/fakeregfile_128x64.sv
 dv/tb/cm_tb_pkg.sv
 dv/tb/cm_tb_adc.sv

@@ -11,5 +11,6 @@ dv/gate/fakeram7_64x25.sv
 dv/gate/fakeram7_256x32.sv
 dv/gate/fakeram7_2048x39.sv
 dv/gate/fakeregfile_32x46.sv
+dv/gate/fakeregfile_64x64.sv
 dv/gate/fakeregfile_128x64.sv
 dv/gate/cm_gate_reset_tb.sv
