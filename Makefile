@@ -132,7 +132,7 @@ synth: check-units
 
 # Four-channel proofs of the engine path, one task a job, longest first
 SBY          ?= sby
-FORMAL_TASKS ?= release_t3 msr arb cover_release release_t2 cover_queue swap cover_arb release_t1
+FORMAL_TASKS ?= release_t3 msr arb cover_release msr_wide release_t2 cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far
 FORMAL_JOBS  ?= $(TEST_JOBS)
 # Tasks that are run but known not to close, each listed among the known
 # issues of the README

@@ -626,6 +626,28 @@ module cm_msr_checker
 
     // The word at address a was written d + 1 words ago, d counted back from
     // the word being assembled
+`ifdef MSR_FIXED_GATES
+    // With the gates fixed, the words are taken by their distance behind the
+    // writer and the frame slot is split into its seven values. Every shadow
+    // look-up is then at a constant age, which keeps the induction step small.
+    always_comb begin
+      logic [ADDR_W-1:0] word;
+      memory = 1'b1;
+      for (int back = 0; back < HISTORY_WORDS; back++) begin
+        word = history_write_addr - 1'b1 - ADDR_W'(back);
+        for (int at = 0; at < WORD_EDGES; at++) begin
+          for (int index = 0; index < WORD_EDGES; index++) begin
+            if (slot == index_t'(at) && written_q[word] &&
+                element(ram_words[word], index) !=
+                aged(ages, index_t'(at + WORD_EDGES - 1 + WORD_EDGES * back - index))) begin
+              memory = 1'b0;
+            end
+          end
+        end
+      end
+      memory = !in_run_q || memory;
+    end
+`else
     always_comb begin
       logic [ADDR_W-1:0] back;
       memory = 1'b1;
@@ -642,6 +664,7 @@ module cm_msr_checker
       end
       memory = !in_run_q || memory;
     end
+`endif
 
     // Taps
     logic [TAPS-1:0] tap_flags;
@@ -683,12 +706,23 @@ module cm_msr_checker
               element(ram_rdata, index) != aged(ages, first - index_t'(index))) begin
             tap_buffer[tap] = 1'b0;
           end
+`ifdef MSR_FIXED_GATES
+          for (int at = 0; at < WORD_EDGES; at++) begin
+            if (slot == index_t'(at) && run_index >= first + 2'd2 &&
+                element(tap_next[tap], index) !=
+                aged(ages, first + 1'b1 + index_t'((at + 2 * WORD_EDGES - 2 - tap) % WORD_EDGES) -
+                     index_t'(index))) begin
+              tap_buffer[tap] = 1'b0;
+            end
+          end
+`else
           if (run_index >= first + 2'd2 &&
               element(tap_next[tap], index) !=
               aged(ages, first + 1'b1 + word_remainder(phase + index_t'(WORD_EDGES - 2)) -
                    index_t'(index))) begin
             tap_buffer[tap] = 1'b0;
           end
+`endif
           if (tap_live[tap] && index + int'(tap_position[tap]) < WORD_EDGES &&
               element(tap_word[tap], index) != aged(ages, lag - 1'b1 - index_t'(index))) begin
             tap_buffer[tap] = 1'b0;

@@ -26,6 +26,20 @@ module cm_formal_msr
   msr_rdata_t  rdata;
   msr_status_t status;
 
+  // A task that defines MSR_FIXED_GATES ties P, G and D to constants, so
+  // that every history look-up of the proof is at a constant age. The
+  // other fields stay free.
+  msr_cfg_t cfg;
+
+  always_comb begin
+    cfg = env_cfg_i;
+`ifdef MSR_FIXED_GATES
+    cfg.predelay = MSR_PREDELAY_W'(`MSR_PREDELAY);
+    cfg.gate     = MSR_GATE_W'(`MSR_GATE);
+    cfg.delay    = MSR_DELAY_W'(`MSR_DELAY);
+`endif
+  end
+
   cm_msr #(
       .NUM_CHAN     (NUM_CHAN),
       .HISTORY_WORDS(HISTORY_WORDS)
@@ -37,7 +51,7 @@ module cm_formal_msr
       .rel_msr_pileup_i   (env_pileup_i),
       .rel_msr_saturated_i(env_saturated_i),
       .time_msr_ts_i      (env_ts_i),
-      .regs_msr_cfg_i     (env_cfg_i),
+      .regs_msr_cfg_i     (cfg),
       .regs_msr_command_i (env_command_i),
       .regs_msr_read_i    (env_read_i),
       .msr_regs_rdata_o   (rdata),

@@ -12,6 +12,10 @@ cover_arb cover engine
 cover_release cover engine
 cover_queue cover engine
 msr
+msr_p0 msr_fixed
+msr_mid msr_fixed
+msr_far msr_fixed
+msr_wide msr_fixed
 
 [options]
 arb: mode prove
@@ -27,6 +31,8 @@ cover_arb: depth 26
 cover_release: depth 38
 cover_queue: depth 44
 msr: mode prove
+msr_fixed: mode prove
+msr_fixed: depth 2
 
 [engines]
 arb: smtbmc yices
@@ -34,6 +40,7 @@ swap: smtbmc yices
 release: abc bmc3
 cover: smtbmc yices
 msr: abc pdr
+msr_fixed: smtbmc bitwuzla
 
 [script]
 arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
@@ -46,7 +53,12 @@ cover_release: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D 
 cover_queue: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D COVER_FOCUS -D FIXED_TREES=2 -D FIXED_TREES_1=2 -D FIXED_LATENCY=43 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
 msr: read_slang -D FORMAL --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 engine: prep -top cm_formal_engine
+msr_p0: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=1 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_mid: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=2 -D MSR_GATE=3 -D MSR_DELAY=7 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_far: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=39 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_wide: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=4 -D MSR_GATE=12 -D MSR_DELAY=28 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 msr: prep -top cm_formal_msr
+msr_fixed: prep -top cm_formal_msr
 cover_arb: chformal -cover -remove */u_checker.g_cover[*].cp_release */u_checker.cp_same_edge */u_checker.cp_watch_* */u_checker.cp_queue_two */u_checker.cp_wrap
 cover_release: chformal -cover -remove */u_checker.g_cover[*].cp_grant_at_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_watch_behind */u_checker.cp_queue_two */u_checker.cp_bank_*
 cover_queue: chformal -cover -remove */u_checker.g_cover[*].cp_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_same_edge */u_checker.cp_wrap */u_checker.cp_watch_done */u_checker.cp_bank_*
