@@ -182,19 +182,64 @@ module cm_regs_bank
   // ==========================================================================
   // The sign of (TS(e) - S) mod 2^48 is split at bit 24. Stage 1 forms the
   // low borrow and the high sign for both borrow values, stage 2 picks one.
-  logic [  HALF_W:0] low_difference;
-  logic [HALF_W-1:0] high_difference;
-  logic [HALF_W-1:0] high_difference_borrow;
-  logic              compare_armed_q;
-  logic              borrow_q;
-  logic              sign_q;
-  logic              sign_borrow_q;
-  logic              sign;
-  logic              match_q;
+  // Each half is split again at bit 12, its upper part formed for both
+  // borrows of its lower part, because the timestamp reaches this stage late
+  // and a 24-bit chain behind it left too little of the cycle.
+  localparam int unsigned PART_W = HALF_W / 2;
 
-  assign low_difference         = {1'b0, ts_i[HALF_W-1:0]} - {1'b0, swap_time_q[HALF_W-1:0]};
-  assign high_difference        = ts_i[TS_W-1:HALF_W] - swap_time_q[TS_W-1:HALF_W];
-  assign high_difference_borrow = ts_i[TS_W-1:HALF_W] + ~swap_time_q[TS_W-1:HALF_W];
+  typedef logic [PART_W-1:0] part_t;
+
+  part_t ts_low_lower;
+  part_t ts_low_upper;
+  part_t ts_high_lower;
+  part_t ts_high_upper;
+  part_t swap_low_lower;
+  part_t swap_low_upper;
+  part_t swap_high_lower;
+  part_t swap_high_upper;
+
+  logic [PART_W:0] low_lower_difference;
+  logic [PART_W:0] low_upper_difference;
+  logic [PART_W:0] low_upper_difference_borrow;
+  logic [PART_W:0] high_lower_difference;
+  logic [PART_W:0] high_lower_difference_borrow;
+  part_t           high_upper_difference;
+  part_t           high_upper_difference_borrow;
+
+  logic low_borrow;
+  logic high_lower_borrow;
+  logic high_lower_borrow_in;
+  logic high_sign;
+  logic high_sign_borrow;
+
+  logic compare_armed_q;
+  logic borrow_q;
+  logic sign_q;
+  logic sign_borrow_q;
+  logic sign;
+  logic match_q;
+
+  assign {ts_high_upper, ts_high_lower, ts_low_upper, ts_low_lower} = ts_i;
+  assign {swap_high_upper, swap_high_lower, swap_low_upper, swap_low_lower} = swap_time_q;
+
+  // Borrow of the low half
+  assign low_lower_difference        = {1'b0, ts_low_lower} - {1'b0, swap_low_lower};
+  assign low_upper_difference        = {1'b0, ts_low_upper} - {1'b0, swap_low_upper};
+  assign low_upper_difference_borrow = {1'b0, ts_low_upper} - {1'b0, swap_low_upper} - 1'b1;
+  assign low_borrow = low_lower_difference[PART_W] ? low_upper_difference_borrow[PART_W] :
+                                                     low_upper_difference[PART_W];
+
+  // Sign of the high half, without and with the low half's borrow
+  assign high_lower_difference        = {1'b0, ts_high_lower} - {1'b0, swap_high_lower};
+  assign high_lower_difference_borrow = {1'b0, ts_high_lower} - {1'b0, swap_high_lower} - 1'b1;
+  assign high_upper_difference        = ts_high_upper - swap_high_upper;
+  assign high_upper_difference_borrow = ts_high_upper - swap_high_upper - 1'b1;
+  assign high_lower_borrow            = high_lower_difference[PART_W];
+  assign high_lower_borrow_in         = high_lower_difference_borrow[PART_W];
+  assign high_sign = high_lower_borrow ? high_upper_difference_borrow[PART_W-1] :
+                                         high_upper_difference[PART_W-1];
+  assign high_sign_borrow = high_lower_borrow_in ? high_upper_difference_borrow[PART_W-1] :
+                                                   high_upper_difference[PART_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,9 +249,9 @@ module cm_regs_bank
       sign_borrow_q   <= 1'b0;
     end else begin
       compare_armed_q <= arm_q && !fire;
-      borrow_q        <= low_difference[HALF_W];
-      sign_q          <= high_difference[HALF_W-1];
-      sign_borrow_q   <= high_difference_borrow[HALF_W-1];
+      borrow_q        <= low_borrow;
+      sign_q          <= high_sign;
+      sign_borrow_q   <= high_sign_borrow;
     end
   end
 
