@@ -450,9 +450,10 @@ carries each fix (section 18).
        its lag elapses, and its output slot starts at the lag. The frame
        restarts with each run, and the write slot follows a word's last
        edge.
-     - msr_unit first_edges (events on the first edges of a run at P = 0
+     - msr_unit_first_edges (events on the first edges of a run at P = 0
        and at each tap's smallest lag), msr_edges, the window-count
-       assertion and proof
+       assertion of the checker and the proofs msr_p0, msr_mid, msr_far and
+       msr_wide
    * - 31
      - Sixteen channels at 1 Mcps leave about 8 million strobes a second.
        With every class selected and G = 1, bin 0 passes 2^32 after about
@@ -463,7 +464,7 @@ carries each fix (section 18).
        bits of one register-file macro per histogram, with the macro
        output registered before the add.
      - make synth (the bin path with the 10% margin), msr_saturation,
-       msr_unit saturation
+       msr_unit_saturation
    * - 32
      - A start three cycles after a clear meets the 64-cycle sweep on the
        array's one write port, so a bin is never cleared or a count is
@@ -474,8 +475,8 @@ carries each fix (section 18).
        done and every sweep. START, CLEAR and configuration writes while
        busy are refused with PSLVERR and CFG_ERROR, and MSR_STATUS.BUSY
        shows it.
-     - msr_unit command_edges (commands at each cycle after a sweep and
-       after the drain of a stop), msr_registers
+     - msr_unit_commands (commands at each cycle after a sweep and after
+       the drain of a stop), msr_registers
    * - 33
      - After power-up or a reset of the block the host starts a run without
        a clear, and the bins start from the macros' contents (X in
@@ -484,7 +485,7 @@ carries each fix (section 18).
      - The release of reset starts the clear sweep and zeroes the totals
        and the flag, and the analyzer is busy until the sweep ends.
      - msr_reset (a run right after reset from a random state, and a START
-       during the reset sweep refused), msr_unit reset
+       during the reset sweep refused), msr_unit_reset
 
 8 Consequence of the requirements
 =================================
