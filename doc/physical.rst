@@ -111,8 +111,8 @@ Every block but cm_hist was laid out from the RTL of the two model banks
 bank logic, but were laid out again because the bank fields widened the
 configuration types at their ports. cm_hist keeps the figures of its earlier
 layout, because its RTL and the package types it uses have not changed since.
-cm_msr and cm_regs were laid out from the RTL of the multiplicity analyzer,
-cm_msr on the final RTL of this tree. The rows of the other blocks are those
+cm_msr and cm_regs were laid out on the final RTL of this tree, which holds
+the multiplicity analyzer. The rows of the other blocks are those
 of their earlier layouts.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
@@ -121,7 +121,7 @@ Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC 
 cm_tree     31,816      27    22,829    41.1     296.5      39.9     975.4      17.5         0    0  pass
 cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
 cm_rel       9,736       0     1,330    42.1     290.0      74.6     925.9      33.8         0    0  pass
-cm_regs     44,857       0     6,151    45.8     348.6      84.4     949.0      39.9         0    0  pass
+cm_regs     44,752       0     6,154    45.8     519.9      85.8    1062.2      39.7         0    0  pass
 cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
 cm_dma      23,066       0     3,277    42.7     104.1      59.3     828.5      26.2         0    0  pass
@@ -135,8 +135,8 @@ The layouts ran on a shared 8-core machine with a load average of 8 to 20.
 make pnr laid out cm_tree alone with four threads in 1.5 minutes. cm_regs,
 cm_arb, cm_fab, cm_dma, cm_rel and cm_time took 9.5 minutes two at a time,
 each layout with two threads, and cm_pair and cm_adc 1 minute in the same
-way. cm_msr and cm_regs took 10 minutes two at a time with three threads
-each, and cm_msr alone 5 minutes with two.
+way. cm_msr alone took 5 minutes with two threads, and cm_regs alone 14
+minutes with three, beside other runs.
 
 5 Equivalence and gate level
 ============================

@@ -123,12 +123,12 @@ idle.
 | `test` | every line of dv/tests.list, in Verilator and in the second simulator, with assertions on |
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
-| `formal` | the four-channel proofs of the engine path (SymbiYosys), dv/formal |
-| `mutants` | 44 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
+| `formal` | the four-channel proofs of the engine path and the analyzer's window-count proofs at a reduced history (SymbiYosys), dv/formal |
+| `mutants` | 50 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (22.4 minutes on an 8-core machine, see the
+command with one job per core (23.7 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -163,11 +163,12 @@ list inside coverage, and `make test` runs the same tests without coverage.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,650 (11,299 per pair) | `make synth` |
-| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,593 (17,797 before multi-class models) | `make synth` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +198 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat; the multi-class decision path of cm_tree (record read, threshold multiplexer, 26-bit sign, class map) is not among the worst paths of the design, and is the worst path of cm_tree synthesized alone at +188.6 ps (that run, with cm_tree's ports as the design's ports, counts 20,582 cells, and 19,506 before multi-class models) | `make synth`, `make synth TOP=cm_tree SYNTH_KEEP=cm_tree AREA_GROUPS=tree:cm_tree:1:20000` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all ten blocks pass. The seven blocks whose RTL changed for multi-class models (cm_tree with 27 macros, cm_regs, cm_fab, cm_dma, cm_arb, cm_rel, cm_time) were laid out again on this tree, worst setup +113.6 ps (cm_dma, WC), worst hold +17.4 ps (cm_fab, BC); cm_adc, cm_hist and cm_pair keep their layouts of the second model bank, whose RTL is unchanged | `make pnr PNR_BLOCKS=...`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | ten of ten equivalent, the seven blocks above on this tree | `make equiv PNR_BLOCKS=...` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,728 (11,456 per pair) | `make synth` |
+| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,674 (18,593 in the synthesis before the analyzer) | `make synth` |
+| Cells of cm_msr excluding its three macros | under 6,000 | 5,679 | `make synth` (group msr) |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +203.8 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat. The swap compare of cm_regs_bank fell to +154.2 ps once the analyzer also loaded the timestamp, and was split again at bit 12; it is no longer among the five worst paths. The multi-class decision path of cm_tree (record read, threshold multiplexer, 26-bit sign, class map) is not among the worst paths of the design, and is the worst path of cm_tree synthesized alone at +188.6 ps (that run, with cm_tree's ports as the design's ports, counts 20,582 cells, and 19,506 before multi-class models) | `make synth`, `make synth TOP=cm_tree SYNTH_KEEP=cm_tree AREA_GROUPS=tree:cm_tree:1:20000` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven blocks pass. cm_msr (10,028 cells, 3 macros) and cm_regs, the two blocks whose RTL changed for the analyzer, were laid out on this tree: cm_msr setup +292.8 ps at WC and hold +15.8 ps at BC, cm_regs +519.9 ps and +39.7 ps. The other blocks keep their layouts of multi-class models (worst setup +113.6 ps, cm_dma, WC; worst hold +17.4 ps, cm_fab, BC), or of the second model bank for cm_adc, cm_hist and cm_pair, whose RTL is unchanged since | `make pnr PNR_BLOCKS="cm_msr cm_regs"`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | eleven of eleven equivalent, cm_msr and cm_regs on their layouts of this tree | `make equiv PNR_BLOCKS="cm_msr cm_regs"` |
 | Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass on this tree | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
@@ -193,12 +194,21 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Class registers, refusals and reads while running | every refusal of the Interface Specification, section 17.6, with CFG_ERROR and the state unchanged; reset values; reads of a standby bank's class registers while running | 36 writes accepted and 56 refused as specified, every register read back as the model | `make test`, multiclass_registers |
 | Disarm at the swap edge with pulses running, banks of different n_b | outcomes of the Interface Specification, section 17.5 | a disarm completing at e_s - 3 and e_s - 2 cancels, at e_s - 1, e_s and e_s + 1 swaps, every record of the bank and model class the rule gives | `make test`, multiclass_disarm_race |
 | Histogram bin across saturation, preset to 2^24 - 4 in the RAM model and the reference model | reads 2^24 - 1 and stays there, every other bin equal to the model's, zero after a clear | 12 hits on the bin after the preset, 9 of them on a full bin and 3 pairs back to back, read 2^24 - 1 after each burst, the window equal to the model's, and every bin 0 after the clear | `make test`, hist_saturation |
-| Tests | all pass | 172 passed, 0 failed | `make ci` (inside coverage) |
-| RTL line and branch coverage | 90% each | 99.4% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist), cm_tree and cm_regs_bank 100% and 100% | `make ci` (coverage) |
-| Test plan cover points | every point | 156 of 158 hit, among them each model class winning at each n_b, a tie of the best other classes, m at the threshold and a swap between banks of different n_b; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | 8 of 8 tasks pass in 670 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from the bank logic and four more from the multi-class logic | 44 in the table, every one run on this tree against its second-simulator test: 42 killed, M20 shown equivalent and M16 waived; M31 to M36 from the bank logic, M37 on the bin saturation compare and M38 to M44 from the multi-class logic all killed | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,343 s (22.4 minutes) on 8 cores: lint and elab, then coverage with all 172 tests (the top-level model built in about 12 minutes, classification ran 648 s), with the proofs (670 s) and the 44 planted faults (259 s) beside it at a lower priority | `.ci/run` |
+| Analyzer results against the reference model at 16 x 1 Mcps Poisson with correlated bursts, trained model at T = 32, P = 0, G = 32, D = 2,048, neutron strobes | every bin and total equal to the model's after each run | two correlated runs of 320,000 edges and a Poisson-only run of 320,000, all 133 results of each equal to the model's and to the testbench's own count from the strobes; 16,900 records matched; engine utilization 55.08% | `make test`, msr_sustained |
+| Reals per trigger (RA_SUM - A_SUM) / S, correlated against Poisson only, same settings | at least five standard deviations above | correlated S 5,636, RA_SUM 2,428, A_SUM 1,533, 0.1588 per trigger; Poisson only S 1,984, RA_SUM 330, A_SUM 417, -0.0439; excess 0.2027, 11.4 sigma, each sigma sqrt(RA_SUM + A_SUM) / S | `make test`, msr_sustained (Verilator) |
+| Analyzer gates and runs at their edges: P = 0 with same-edge events, G = 1, D = P + G, the largest D + G, sixteen channels on one edge, the 63-or-more bins, the count time's last edge, host stops, two runs and a clear, a bank swap in mid-run | every result equal to the model's | 0 results different in every run, 1,062 strobes checked | `make test`, msr_edges |
+| Analyzer registers | every refusal of the Interface Specification, section 18.5, with PSLVERR, CFG_ERROR and the state read back unchanged; reset values; reads while running within the bounds of section 18.4 | every refusal seen while CLEARING, FILLING, COUNTING and DRAINING, the snapshot of a high word, MSR_DONE in IRQ_STATUS at u + 49 and on irq_o | `make test`, msr_registers |
+| Analyzer bins and totals across saturation, preset near 2^48 in the RAM models, the totals' register and the reference model | 2^48 - 1 held, SATURATED set, zero after a clear | the preset bins and all four totals read 2^48 - 1 after hits across full, SATURATED set, every result 0 after the clear and equal to the model's after a new run | `make test`, msr_saturation |
+| Analyzer after a reset under traffic, from a random start state | every result equal to the model's, START refused in the reset sweep | equal, and in the reset sweep MSR_STATUS 0x3, START and an MSR_GATE write refused with CFG_ERROR, a bin and a total read 0 | `make test`, msr_reset |
+| cm_msr unit against the model: every density up to 16 events on every edge, P, G and D over their ranges and at their limits, one bin and alternating bins, the first edges of a run at each tap's smallest lag, commands at each cycle after a sweep and a drain, stops, accumulation, saturation, resets in every state | every status edge and every result equal to the model's | 18 of 18 pass (nine tests in both simulators) | `make test`, msr_unit_* |
+| Correlated-source mode of the pulse generator | burst statistics within 4 standard errors, bursts on distinct channels, Poisson streams unchanged with the mode off | pass (about 60,000 bursts a run, mean detected multiplicity 1.128 against 1.127 at efficiency 0.3) | `make test`, pulsegen_check |
+| Tests | all pass | 201 passed, 0 failed | `make ci` (inside coverage) |
+| RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_msr, cm_msr_bins, cm_msr_totals and cm_regs_msr 100% and 100%, cm_msr_history 100% and 97.9% | `make ci` (coverage) |
+| Test plan cover points | every point | 221 of 223 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
+| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 23 to 570 s (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in 900 s and is reported as KNOWN (known issue) | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest in 718 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from the bank logic, four more from the multi-class logic and four more from the analyzer | 50 in the table, every one run on this tree against its second-simulator test: 48 killed, M20 shown equivalent and M16 waived; M31 to M36 from the bank logic, M37 on the bin saturation compare, M38 to M44 from the multi-class logic and M45 to M50 from the analyzer (three control, three data) all killed | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,424 s (23.7 minutes) on 8 cores, on the tree before its last commits (documents, the tools README and the solver check of .ci/run), with a layout of cm_regs running beside it for its first 15 minutes: lint and elab, then coverage with all 201 tests (classification ran 665 s, msr_sustained 221 s), with the proofs (900 s, set by the known msr task) and the 50 planted faults (308 s) beside it at a lower priority | `.ci/run` |
 
 ## Known issues
 
@@ -270,5 +280,34 @@ corruption or hang.
 - The longest run of make ci is classification (50,000 records) in the
   coverage build, which takes some ten minutes after the build of the
   top-level model and sets the length of the whole run.
+- The analyzer's window counts are proved unbounded at four fixed settings
+  of P, G and D only (NUM_CHAN = 4, a history of 8 words). With the three
+  free, the proof did not close in two attempts (pdr timed out at 900 s, and
+  k-induction with 15 strengthening invariants gave no answer in 10
+  minutes), so make formal runs that task and reports it as KNOWN, never as
+  a pass. A change of the gates between runs and the full 2,048-word history
+  are outside the proofs. In simulation the checker's concurrent SVA compares
+  both window counts with a shadow of the events on every edge of every
+  analyzer test.
+- cm_msr counts 5,615 to 5,862 cells in the synthesis runs of this tree,
+  against a target of under 6,000, so its margin is about the size of the
+  variation between runs.
+- msr_sustained reaches its five-sigma comparison in Verilator only. The
+  second simulator runs 20,000 edges a run, checks every result against the
+  model and skips the comparison. The standard deviation of the test is the
+  counting estimate sqrt(RA_SUM + A_SUM) / S. An estimate from the spread
+  over 40 generator seeds, made outside the test list on the generator's
+  pulse times, was about 20% larger for the correlated source, which the
+  margin of 11.4 sigma covers. The Poisson-only run reads a negative -0.044
+  reals per trigger at D = 2,048, because a channel's dead time keeps its own
+  strobes out of the R+A gate but not out of the A gate. The comparison is
+  between runs of the same settings, so the bias cancels.
+- A bin read waits for an edge with no update of its histogram. The 64-cycle
+  bound of an APB read holds at every rate the block's strobes can reach
+  (Interface Specification, section 18.4). The unit bench drives denser
+  strobes than the block can, and there bin reads waited up to 7,521 edges.
+- rtl/cm_regs.sv holds 639 lines of logic with the analyzer's decode and
+  window, past the house limit of about 600, although its counters moved to a
+  file of their own.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
