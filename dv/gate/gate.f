@@ -12,6 +12,7 @@ dv/gate/fakeram7_64x25.sv
 dv/gate/fakeram7_256x32.sv
 dv/gate/fakeram7_2048x39.sv
 dv/gate/fakeregfile_32x46.sv
+dv/gate/fakeregfile_64x64.sv
 dv/gate/fakeregfile_128x64.sv
 dv/tb/cm_tb_pkg.sv
 dv/tb/cm_tb_adc.sv
@@ -25,6 +26,7 @@ dv/tb/cm_tb_test.sv
 dv/tb/cm_tb_cover.sv
 dv/tb/cm_tb.sv
 dv/model/cm_model.c
+dv/model/cm_model_msr.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/gen/cm_pulsegen.c
