@@ -16,7 +16,9 @@ boosted-tree model of up to 64 complete trees of depth 6, and drives one
 decision strobe per pulse exactly L cycles after the pulse's trigger sample.
 Decision records can be written to an event ring in system memory over AXI4
 and binned into an on-chip score-versus-energy histogram. An on-chip
-multiplicity analyzer counts coincidences among the strobes.
+multiplicity analyzer counts coincidences among the strobes, and a
+time-of-flight unit histograms the time between the pulses of eight
+programmable channel pairs.
 
 The block runs on one clock, clk_i, at 533.33 MHz. The datapath, the APB4
 slave and the AXI4 master share it. Each channel delivers a sample every
@@ -195,8 +197,9 @@ A reset clears every control register, pointer, counter, queue and flag to
 the values given in this specification, disarms a swap and makes bank 0 the
 active bank (section 17). The contents of the model memories of both banks are
 undefined after reset and must be loaded before a run. The histogram and the
-results of the multiplicity analyzer are cleared by hardware after every
-reset (sections 13 and 18). A reset ends an analyzer run.
+results of the multiplicity analyzer and of the time-of-flight unit are
+cleared by hardware after every reset (sections 13, 18 and 19). A reset ends
+an analyzer run and turns pairing off.
 
 While reset is asserted and until edge 0, pready_o is low, axi_awvalid_o and
 axi_wvalid_o are low, axi_bready_o is low, every decision strobe is low,
@@ -443,6 +446,12 @@ Otherwise, with a = v[m_c - 1] and b = v[m_c], the fraction is
 and the time base is TS(n_t) + 2 (m_c - 1 - n_t), modulo 2^48. The set always
 holds k = 0. The record carries the time base and q, which place the crossing
 at time base + 2 q / 16 cycles.
+
+The offset of the crossing is o = m_c - 1 - n_t, or o = -PRE for an early
+crossing, so that the time base is TS(n_t) + 2 o. It lies in -16 to 14,
+because m_c is at most n_t + PEAK_WINDOW - 1. The time-of-flight unit uses
+the CFD time of a pulse on the cycle number, c = 8 (n_t + 2 o) + q in units
+of 1/8 cycle (section 19.1).
 
 8 Tree model
 ============
@@ -1052,10 +1061,15 @@ The map is divided as follows.
      - event ring (0x0100) and waveform ring (0x0140)
    * - 0x0200 to 0x021B
      - multiplicity analyzer registers (section 18.5)
+   * - 0x0300 to 0x035F
+     - time-of-flight registers (section 19.5)
    * - 0x0400 to 0x07FF
      - channel c at 0x0400 + 0x40 c
    * - 0x0800 to 0x0C27
      - analyzer window, result r at 0x0800 + 8 r, RO (section 18.4)
+   * - 0x1000 to 0x1FFF
+     - time-of-flight window, bin i of slot s at 0x1000 + 0x200 s + 4 i, RO
+       (section 19.4)
    * - 0x4000 to 0x7FFF
      - histogram window, bin i at 0x4000 + 4 i, RO
    * - 0x8000 to 0xFFFF
@@ -1089,7 +1103,7 @@ The global registers are listed below.
    * - 0x004
      - VERSION
      - RO
-     - 0x00040000
+     - 0x00050000
      - version
    * - 0x008
      - CTRL
@@ -1450,7 +1464,8 @@ at most two cycles.
    * - 0
      - CFG_ERROR
      - an idle-only write or a model page write is refused because the block
-       is not idle, or a write is refused by a rule of section 17.6 or 18.5.
+       is not idle, or a write is refused by a rule of section 17.6, 18.5 or
+       19.5.
        A refused CTRL.RUN = 1 does not raise it.
    * - 1
      - OVERRUN
@@ -1511,8 +1526,9 @@ while IDLE is set, or while the bank is STANDBY and no swap is armed
 (section 17.6). Ring read pointers, watermarks and enables, CH_SINKS, the
 histogram controls, BANK_SEL, SWAP_CTRL, the interrupt registers, the sync
 value and the counters are writable at any time, and SWAP_LO and SWAP_HI
-whenever no swap is armed. The multiplicity analyzer has rules of its own
-(section 18.5), and its state has no effect on STATUS.IDLE.
+whenever no swap is armed. The multiplicity analyzer and the time-of-flight
+unit have rules of their own (sections 18.5 and 19.5), and their states have
+no effect on STATUS.IDLE.
 
 16 Contention
 =============
@@ -1593,6 +1609,22 @@ listed below.
    * - An analyzer STOP and the end of the count time
      - The run ends at the earlier of the two (section 18.2).
    * - An APB read of a bin and the analyzer's clear sweep
+     - The read returns 0.
+   * - A pair and an APB read of the same time-of-flight bin
+     - The read returns the value after the pairs of the event edges up to
+       an edge m within the bounds of section 19.4 (order free). While the
+       unit is IDLE it returns the exact value.
+   * - Two pairs on one time-of-flight bin on close edges
+     - Both count (forwarding).
+   * - A TOF_CTRL, TOF_SLOT or TOF_WINDOW write and the end of BUSY,
+       DRAINING or CLEARING
+     - The write is accepted or refused (order free, section 19.5).
+   * - A TOF_CTRL.ENABLE write and the strobes
+     - The strobes of the edges given in section 19.3 are events, exactly.
+   * - A start and a stop event of one slot at one edge
+     - They pair with each other, and the pair is counted once
+       (section 19.2).
+   * - An APB read of a time-of-flight bin and its clear sweep
      - The read returns 0.
 
 17 Model banks
@@ -2016,3 +2048,221 @@ A measurement is made in these steps.
 4. Write MSR_CTRL.START = 1, and wait for the MSR_DONE cause (or write STOP
    = 1 when the count time is 0).
 5. Read the bins and totals.
+
+19 Time of flight
+=================
+
+The time-of-flight unit measures the time between the pulses of two channels
+for eight programmable channel pairs, called slots, and builds one histogram
+of 128 bins per slot. It takes the decision strobes as they leave the block
+and the constant-fraction time of each strobe's pulse, so it sees exactly
+their release order, and it runs whether CTRL.RUN is set or not. Typical
+uses are a gamma in one detector followed by a neutron in another, and a
+neutron scattered from one detector into its neighbour.
+
+19.1 Event times
+----------------
+
+The time of a pulse is its CFD crossing on the cycle number, in units of 1/8
+cycle (234.375 ps),
+
+    c = 8 (n_t + 2 o) + q
+
+with n_t the port edge of the trigger sample, o the offset of the crossing
+and q its fraction (section 7.2). A sync load never moves c. Where no sync
+load took effect between two triggers, the difference of their c equals the
+difference of their records' CFD times, each taken as 8 x time base + q.
+
+19.2 Slots and pairs
+--------------------
+
+Slot s (0 to 7) names a start channel A and a stop channel B, different
+from each other, a start-class mask, a stop-class mask, a window and an
+enable (TOF_SLOT and TOF_WINDOW of section 19.5). While pairing is on
+(section 19.3) and the slot is enabled, a strobe driven at edge n on channel
+A with a class whose bit is set in the start-class mask is a start event at
+edge n, and a strobe on channel B with a class of the stop-class mask is a
+stop event. Bit d of a mask selects decision class code d of section 8.1.
+The time of flight of a start event a and a stop event b is
+
+    T = c_b - c_a
+
+signed. Events are taken in the order of their edges. Each event pairs with
+the latest event of the other role at or before its own edge, so a start
+event and a stop event at one edge pair with each other, and that pair is
+counted once. A slot therefore forms at most one pair per edge:
+
+- a start and a stop event at edge n form the pair of the two;
+- a start event alone at edge n pairs with the latest earlier stop event;
+- a stop event alone at edge n pairs with the latest earlier start event.
+
+An event with no event of the other role before it forms no pair. No pair
+joins two events of which one is at or before an edge x and the other after
+it, where x is the completion edge of a write that turned pairing on
+(section 19.3) or of a write of CTRL.RUN = 1, so no pair spans a time with
+pairing off or two runs, between which L or a gate may have changed.
+
+The window of a slot is a signed start T0 and a bin width of 2^W units (W
+from 0 to 7). Bin i (0 to 127) counts the pairs with
+
+    T0 + i 2^W <= T < T0 + (i + 1) 2^W
+
+and a pair outside the window is not counted. Both window ends lie within
++-16,384 units (+-2,048 cycles), that is T0 >= -16,384 and T0 + 128 x 2^W
+<= 16,384. The bins span 30 ns at W = 0 and 3.84 us at W = 7.
+
+Every pair of a start and a stop event whose T lies inside the window is
+counted exactly once when
+
+    T0 > -E   and   T0 + 128 x 2^W <= E,   E = 8 (2 DT_min - 1) - S
+
+with DT_min the smaller effective dead time of the two channels in samples
+(section 9.3) and S = 16 (PEAK_WINDOW_max - 2) + 15 + 16 PRE_max, where
+PEAK_WINDOW_max and PRE_max are the larger of the two channels' values. Two
+strobes of a channel are at least 2 DT - 1 edges apart, and 8 o + q of a
+pulse of the channel lies in -16 PRE to 16 (PEAK_WINDOW - 2) + 15, so no
+second event of either channel can fall between the two events of such a
+pair. With a wider window the nearest earlier event of the other role is
+still the only one used, so a pair with another event of its start or stop
+channel between its two events is not counted.
+
+19.3 Runs
+---------
+
+The unit is in one of the states below, shown in TOF_STATUS. BUSY is set in
+every state but IDLE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - CLEARING
+     - every bin of every slot is being set to 0
+   * - PAIRING
+     - pairing is on, and the strobes of enabled slots are events
+   * - DRAINING
+     - pairing is off, and the updates of the last pairs are being written
+   * - IDLE
+     - nothing runs, and every bin is final
+
+A write of TOF_CTRL with ENABLE = 1 that completes at edge x while the unit
+is IDLE turns pairing on. The strobes driven at edges from x + 1 on are
+events, and the unit is PAIRING from edge x + 1. A write with ENABLE = 0
+that completes at edge y while the unit is PAIRING turns pairing off. The
+strobes driven at edges up to y are events and none from y + 1 on. The unit
+is DRAINING from y + 1 to y + 16 and IDLE from y + 17. A write with
+ENABLE = 1 while PAIRING, or with ENABLE = 0 while not PAIRING, changes
+nothing and is accepted.
+
+A write of TOF_CTRL.CLEAR = 1 that completes at edge x sets every bin and
+TOF_STATUS.SATURATED to 0. The unit is CLEARING from edge x + 1 to x + 136
+and IDLE from x + 137. The same clear runs after every reset, from edge 0 to
+edge 135, so no count starts from the contents of the bin memories. A reset
+also turns pairing off.
+
+While BUSY is set, a write of CLEAR = 1 and a write to TOF_SLOT or
+TOF_WINDOW are refused, and while DRAINING or CLEARING a write of
+ENABLE = 1 is refused. The refusals are listed in section 19.5. They keep a
+sweep clear of the updates in flight, and a slot's channels, classes and
+window constant while its pairs are formed and binned. A read of TOF_STATUS
+shows the state at one edge of the transfer.
+
+19.4 Results
+------------
+
+A pair adds one to its bin. Bins are 32 bits wide and saturate at
+2^32 - 1. A pair that would pass 2^32 - 1 leaves the bin at 2^32 - 1 and
+sets TOF_STATUS.SATURATED within 32 edges of the later edge of its two
+events. The flag stays set until a clear. The bins add up over pairing
+periods and runs until a clear.
+
+Bin i of slot s is read at 0x1000 + 0x200 s + 4 i, one 32-bit word. Writes
+to the window are refused as writes to read-only registers. While the unit is
+IDLE every read returns the exact value. While it is PAIRING or DRAINING a
+read returns the bin's value after the pairs of every event edge up to some
+edge m and of none after it, where m is at least the setup edge of the
+transfer minus 64 and at most its completion edge (order free). While
+CLEARING every bin reads 0. A read waits for an edge at which no pair of its
+slot updates the slot's memory. Such an edge comes within 18 edges at any
+rate the block's strobes can reach, because a slot forms at most one pair
+per strobe of its two channels, so a read completes within the 64 cycles of
+section 14.1.
+
+19.5 Registers
+--------------
+
+The time-of-flight registers are listed below. The access "busy" is RW,
+refused while TOF_STATUS.BUSY is set. Slot s has TOF_SLOT at
+0x320 + 8 s and TOF_WINDOW at 0x324 + 8 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - TOF_CTRL
+     - RW
+     - 0
+     - 0 ENABLE, pairing on (section 19.3). 1 CLEAR, acting when written 1,
+       reads 0.
+   * - 0x304
+     - TOF_STATUS
+     - RO
+     - 0x00000003
+     - 0 BUSY, 1 CLEARING, 2 PAIRING, 3 DRAINING, 8 SATURATED
+   * - 0x320 + 8 s
+     - TOF_SLOT
+     - busy
+     - 0x00002110 + 0x22 s
+     - 3:0 START, channel A. 7:4 STOP, channel B. 11:8 START_CLASSES,
+       15:12 STOP_CLASSES, one enable per decision class code. 16 ENABLE.
+   * - 0x324 + 8 s
+     - TOF_WINDOW
+     - busy
+     - 0
+     - 15:0 T0, signed, in units of 1/8 cycle. 18:16 W, the bin width
+       shift.
+
+The reset value of TOF_SLOT names channel 2s as A and 2s + 1 as B, gamma as
+the start class and neutron as the stop class, with the slot disabled. Each
+write below returns PSLVERR, changes nothing and raises CFG_ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Write
+     - Refused when
+   * - TOF_CTRL
+     - CLEAR is 1 while BUSY is set, CLEAR and ENABLE are both 1, or ENABLE
+       is 1 while DRAINING or CLEARING
+   * - TOF_SLOT
+     - BUSY is set, or the new START equals the new STOP
+   * - TOF_WINDOW
+     - BUSY is set, the new T0 is below -16,384, or the new
+       T0 + 128 x 2^W is above 16,384
+
+A write is checked against the state at one edge of its transfer, so a write
+that meets a change of state is accepted or refused (order free).
+
+19.6 Procedure
+--------------
+
+A measurement is made in these steps.
+
+1. Wait until TOF_STATUS.BUSY reads 0, which it does from edge 136 after
+   reset.
+2. Write TOF_WINDOW and TOF_SLOT of each slot used, with ENABLE set in
+   TOF_SLOT.
+3. Write TOF_CTRL.CLEAR = 1 if the previous bins are not to be added to,
+   and wait until BUSY reads 0.
+4. Write TOF_CTRL.ENABLE = 1, start the run and let it go on for the
+   measurement time.
+5. Write TOF_CTRL.ENABLE = 0, wait until BUSY reads 0 and read the bins.

@@ -36,6 +36,8 @@ package cm_pkg;
   localparam int unsigned TS_W = 48;
   localparam int unsigned FRAC_W = 4;
   localparam int unsigned TIME_W = TS_W + FRAC_W;
+  localparam int unsigned CFD_OFFSET_W = 6;
+  localparam int unsigned FINE_W = CFD_OFFSET_W + FRAC_W;
   localparam int unsigned SEQ_W = 16;
 
   localparam int unsigned TREE_DEPTH = 6;
@@ -313,13 +315,16 @@ package cm_pkg;
   // ==========================================================================
   // Pulse context: cm_feat to cm_arb, and through cm_tree
   // ==========================================================================
+  // cfd_offset is o, the crossing's offset in samples from the trigger
+  // sample as the time base uses it (-PRE for an early crossing)
   typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    feature_vec_t         features;
-    logic [STAMP_W-1:0]   stamp;
-    logic [TIME_W-1:0]    time_stamp;
-    logic [SAMPLE_W-1:0]  baseline;
-    logic [SEQ_W-1:0]     seq;
+    logic [CHANNEL_W-1:0]           channel;
+    feature_vec_t                   features;
+    logic [STAMP_W-1:0]             stamp;
+    logic [TIME_W-1:0]              time_stamp;
+    logic signed [CFD_OFFSET_W-1:0] cfd_offset;
+    logic [SAMPLE_W-1:0]            baseline;
+    logic [SEQ_W-1:0]               seq;
   } pulse_t;
 
   typedef struct packed {
@@ -567,5 +572,77 @@ package cm_pkg;
     logic [MSR_WINDOW_W-1:0] mult_ra;
     logic [MSR_WINDOW_W-1:0] mult_a;
   } msr_update_t;
+
+  // ==========================================================================
+  // Time of flight: cm_regs to cm_tof and back
+  // ==========================================================================
+  // Event times c = 8 r + f are in units of 1/8 cycle, modulo 2^16, with f =
+  // 16 o + q the fine field that cm_rel presents with each strobe
+  localparam int unsigned TOF_SLOTS = 8;
+  localparam int unsigned TOF_SLOT_W = 3;
+  localparam int unsigned TOF_TIME_W = 16;
+  localparam int unsigned TOF_T0_W = 16;
+  localparam int unsigned TOF_SHIFT_W = 3;
+  localparam int unsigned TOF_BINS = 128;
+  localparam int unsigned TOF_BIN_W = 7;
+  localparam int unsigned TOF_VALUE_W = 32;
+
+  // Both window ends lie within +-TOF_REACH units
+  localparam int unsigned TOF_REACH = 16384;
+
+  // Age in edges at which a stored event is dropped. No pair with an older
+  // event can fall inside a window, and a 16-bit time aliases only past
+  // 4,096 edges.
+  localparam int unsigned TOF_DROP_AGE = 2112;
+
+  // ENABLE cleared to IDLE, and the length of a clear
+  localparam int unsigned TOF_DRAIN = 16;
+  localparam int unsigned TOF_SWEEP = 136;
+
+  // Reset values of a slot: start channel 2s, stop channel 2s + 1, gamma
+  // starts, neutron stops, window [0, 128) units, disabled
+  localparam logic [NUM_CLASSES-1:0] TOF_START_CLASSES_RESET = 4'b0001;
+  localparam logic [NUM_CLASSES-1:0] TOF_STOP_CLASSES_RESET = 4'b0010;
+
+  typedef struct packed {
+    logic                       enable;
+    logic [CHANNEL_W-1:0]       start_channel;
+    logic [CHANNEL_W-1:0]       stop_channel;
+    logic [NUM_CLASSES-1:0]     start_classes;
+    logic [NUM_CLASSES-1:0]     stop_classes;
+    logic signed [TOF_T0_W-1:0] window_start;
+    logic [TOF_SHIFT_W-1:0]     width_shift;
+  } tof_slot_cfg_t;
+
+  typedef struct packed {
+    logic                           enable;
+    tof_slot_cfg_t [TOF_SLOTS-1:0]  slot;
+  } tof_cfg_t;
+
+  // One-cycle commands, seen by cm_tof at the edge after the write completes
+  typedef struct packed {
+    logic clear;
+    logic run_start;
+  } tof_command_t;
+
+  // State of the edge before
+  typedef struct packed {
+    logic busy;
+    logic clearing;
+    logic pairing;
+    logic draining;
+    logic saturated;
+  } tof_status_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [TOF_SLOT_W-1:0] slot;
+    logic [TOF_BIN_W-1:0]  bin;
+  } tof_read_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [TOF_VALUE_W-1:0] data;
+  } tof_rdata_t;
 
 endpackage

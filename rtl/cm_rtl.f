@@ -33,5 +33,8 @@ rtl/cm_regs_msr.sv
 rtl/cm_regs_global_counters.sv
 rtl/cm_msr.sv
 rtl/cm_msr_history.sv
-rtl/cm_msr_bins.sv
+rtl/cm_bin_array.sv
 rtl/cm_msr_totals.sv
+rtl/cm_tof.sv
+rtl/cm_tof_slot.sv
+rtl/cm_regs_tof.sv

@@ -91,6 +91,11 @@ module cm_top
   msr_read_t                                            regs_msr_read;
   msr_rdata_t                                           msr_regs_rdata;
   msr_status_t                                          msr_regs_status;
+  tof_cfg_t                                             regs_tof_cfg;
+  tof_command_t                                         regs_tof_command;
+  tof_read_t                                            regs_tof_read;
+  tof_rdata_t                                           tof_regs_rdata;
+  tof_status_t                                          tof_regs_status;
 
   channel_mask_t                                        adc_regs_overrun;
   channel_mask_t                                        adc_regs_underrun;
@@ -220,6 +225,8 @@ module cm_top
   // ==========================================================================
   // Release
   // ==========================================================================
+  logic [NUM_CHANNELS-1:0][FINE_W-1:0] rel_tof_fine;
+
   cm_rel #(
       .NUM_CHAN(NUM_CHANNELS)
   ) u_rel (
@@ -232,6 +239,7 @@ module cm_top
       .rel_out_gamma_o    (decision_gamma_o),
       .rel_out_pileup_o   (decision_pileup_o),
       .rel_out_saturated_o(decision_saturated_o),
+      .rel_tof_fine_o     (rel_tof_fine),
       .rel_regs_late_o    (rel_regs_late),
       .rel_regs_busy_o    (rel_regs_busy)
   );
@@ -300,6 +308,27 @@ module cm_top
       .regs_msr_read_i    (regs_msr_read),
       .msr_regs_rdata_o   (msr_regs_rdata),
       .msr_regs_status_o  (msr_regs_status)
+  );
+
+  // ==========================================================================
+  // Time of flight
+  // ==========================================================================
+  cm_tof #(
+      .NUM_CHAN(NUM_CHANNELS)
+  ) u_tof (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .rel_tof_neutron_i  (decision_neutron_o),
+      .rel_tof_gamma_i    (decision_gamma_o),
+      .rel_tof_pileup_i   (decision_pileup_o),
+      .rel_tof_saturated_i(decision_saturated_o),
+      .rel_tof_fine_i     (rel_tof_fine),
+      .time_tof_cycle_i   (time_all_cycle),
+      .regs_tof_cfg_i     (regs_tof_cfg),
+      .regs_tof_command_i (regs_tof_command),
+      .regs_tof_read_i    (regs_tof_read),
+      .tof_regs_rdata_o   (tof_regs_rdata),
+      .tof_regs_status_o  (tof_regs_status)
   );
 
   // ==========================================================================
@@ -379,6 +408,11 @@ module cm_top
       .regs_msr_cfg_o         (regs_msr_cfg),
       .regs_msr_command_o     (regs_msr_command),
       .msr_regs_status_i      (msr_regs_status),
+      .regs_tof_read_o        (regs_tof_read),
+      .tof_regs_rdata_i       (tof_regs_rdata),
+      .regs_tof_cfg_o         (regs_tof_cfg),
+      .regs_tof_command_o     (regs_tof_command),
+      .tof_regs_status_i      (tof_regs_status),
       .time_regs_ts_i         (time_all_ts),
       .time_regs_cycle_i      (time_all_cycle),
       .adc_regs_overrun_i     (adc_regs_overrun),
