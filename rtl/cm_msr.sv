@@ -467,6 +467,13 @@ module cm_msr
   logic                      read_bins_ra;
   logic                      read_bins_a;
   logic                      read_direct;
+  logic                      bins_read_q;
+  logic                      bins_read_a_q;
+  bin_t                      bins_read_bin_q;
+  logic                      bins_ra_read;
+  logic                      bins_a_read;
+  logic                      bins_ra_taken;
+  logic                      bins_a_taken;
   logic                      bins_ra_valid;
   logic                      bins_a_valid;
   value_t                    bins_ra_data;
@@ -487,32 +494,63 @@ module cm_msr
   assign read_bins_a  = read_valid && !run_clearing && (read_array == ARRAY_A);
   assign read_direct  = read_valid && !read_bins_ra && !read_bins_a;
 
-  cm_msr_bins u_bins_ra (
+  // A bin read waits here until its histogram takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bins_read_q <= 1'b0;
+    end else if (read_bins_ra || read_bins_a) begin
+      bins_read_q <= 1'b1;
+    end else if (bins_ra_taken || bins_a_taken) begin
+      bins_read_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_bins_ra || read_bins_a) begin
+      bins_read_a_q   <= read_bins_a;
+      bins_read_bin_q <= read_result[MSR_BIN_W-1:0];
+    end
+  end
+
+  assign bins_ra_read = bins_read_q && !bins_read_a_q;
+  assign bins_a_read  = bins_read_q && bins_read_a_q;
+
+  cm_bin_array #(
+      .BINS    (MSR_BINS),
+      .VALUE_W (MSR_VALUE_W),
+      .ADDEND_W(MSR_EVENT_W)
+  ) u_bins_ra (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_q),
       .clearing_o   (bins_ra_clearing),
       .update_i     (bin_update_q),
       .bin_i        (bin_ra_q),
-      .events_i     (update_q.events),
-      .read_i       (read_bins_ra),
-      .read_bin_i   (read_result[MSR_BIN_W-1:0]),
+      .addend_i     (update_q.events),
+      .read_i       (bins_ra_read),
+      .read_bin_i   (bins_read_bin_q),
+      .read_taken_o (bins_ra_taken),
       .rdata_valid_o(bins_ra_valid),
       .rdata_o      (bins_ra_data),
       .saturate_o   (bins_ra_saturate),
       .busy_o       (bins_ra_busy)
   );
 
-  cm_msr_bins u_bins_a (
+  cm_bin_array #(
+      .BINS    (MSR_BINS),
+      .VALUE_W (MSR_VALUE_W),
+      .ADDEND_W(MSR_EVENT_W)
+  ) u_bins_a (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_q),
       .clearing_o   (bins_a_clearing),
       .update_i     (bin_update_q),
       .bin_i        (bin_a_q),
-      .events_i     (update_q.events),
-      .read_i       (read_bins_a),
-      .read_bin_i   (read_result[MSR_BIN_W-1:0]),
+      .addend_i     (update_q.events),
+      .read_i       (bins_a_read),
+      .read_bin_i   (bins_read_bin_q),
+      .read_taken_o (bins_a_taken),
       .rdata_valid_o(bins_a_valid),
       .rdata_o      (bins_a_data),
       .saturate_o   (bins_a_saturate),

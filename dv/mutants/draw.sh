@@ -48,7 +48,7 @@ fi
 # register block
 if [ "$set_name" = msr ]; then
   both rtl/cm_msr.sv rtl/cm_msr_history.sv
-  both rtl/cm_msr_bins.sv rtl/cm_msr_totals.sv
+  both rtl/cm_bin_array.sv rtl/cm_msr_totals.sv
   draw control 1 rtl/cm_regs_msr.sv
   # The first data line drawn is the empty default arm of a case, which takes
   # no usual fault, and every other seed draws it too, so the second line of

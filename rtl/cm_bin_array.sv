@@ -1,55 +1,63 @@
 // ============================================================================
-// cm_msr_bins.sv : multiplicity histogram of 48-bit saturating bins
+// cm_bin_array.sv : histogram of saturating bins in one RAM
 // ============================================================================
 
-module cm_msr_bins
-  import cm_pkg::*;
-(
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   clear_i,
-    output logic                   clearing_o,
-    input  logic                   update_i,
-    input  logic [  MSR_BIN_W-1:0] bin_i,
-    input  logic [MSR_EVENT_W-1:0] events_i,
-    input  logic                   read_i,
-    input  logic [  MSR_BIN_W-1:0] read_bin_i,
-    output logic                   rdata_valid_o,
-    output logic [MSR_VALUE_W-1:0] rdata_o,
-    output logic                   saturate_o,
-    output logic                   busy_o
+module cm_bin_array #(
+    parameter int unsigned BINS     = 64,
+    parameter int unsigned VALUE_W  = 48,
+    parameter int unsigned ADDEND_W = 5,
+    parameter int unsigned BIN_W    = $clog2(BINS)
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                clear_i,
+    output logic                clearing_o,
+    input  logic                update_i,
+    input  logic [   BIN_W-1:0] bin_i,
+    input  logic [ADDEND_W-1:0] addend_i,
+    input  logic                read_i,
+    input  logic [   BIN_W-1:0] read_bin_i,
+    output logic                read_taken_o,
+    output logic                rdata_valid_o,
+    output logic [ VALUE_W-1:0] rdata_o,
+    output logic                saturate_o,
+    output logic                busy_o
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  // An addend holds the events of an update and of the three ahead of it
-  localparam int unsigned ADDEND_W = MSR_EVENT_W + 2;
-  localparam int unsigned BIN_SUM_W = MSR_VALUE_W + 1;
+  // A merged addend holds an update and the three ahead of it
+  localparam int unsigned MERGED_W = ADDEND_W + 2;
+  localparam int unsigned BIN_SUM_W = VALUE_W + 1;
 
-  localparam logic [MSR_BIN_W-1:0] SWEEP_LAST = MSR_BIN_W'(MSR_BINS - 1);
+  localparam logic [BIN_W-1:0] SWEEP_LAST = BIN_W'(BINS - 1);
 
-  typedef logic [MSR_BIN_W-1:0] bin_index_t;
-  typedef logic [MSR_EVENT_W-1:0] event_count_t;
-  typedef logic [ADDEND_W-1:0] addend_t;
-  typedef logic [MSR_VALUE_W-1:0] bin_value_t;
+  typedef logic [BIN_W-1:0] bin_index_t;
+  typedef logic [ADDEND_W-1:0] amount_t;
+  typedef logic [MERGED_W-1:0] merged_t;
+  typedef logic [VALUE_W-1:0] bin_value_t;
+
+  if (BINS < 2 || BIN_W != $clog2(BINS)) begin : gen_shape_error
+    $error("cm_bin_array: BINS %0d with BIN_W %0d is not supported", BINS, BIN_W);
+  end
 
   typedef struct packed {
-    bin_index_t   bin;
-    event_count_t events;
-    event_count_t third;
+    bin_index_t bin;
+    amount_t    amount;
+    amount_t    third;
   } read_stage_t;
 
   typedef struct packed {
-    bin_index_t   bin;
-    event_count_t events;
-    addend_t      addend;
+    bin_index_t bin;
+    amount_t    amount;
+    merged_t    addend;
   } add_stage_t;
 
   typedef struct packed {
-    bin_index_t   bin;
-    event_count_t events;
-    bin_value_t   value;
+    bin_index_t bin;
+    amount_t    amount;
+    bin_value_t value;
   } write_stage_t;
 
   // ==========================================================================
@@ -69,12 +77,12 @@ module cm_msr_bins
   // ==========================================================================
   // Update entry
   // ==========================================================================
-  // An update of no events is dropped here. Its merged add could carry out
-  // after an earlier update of the same bin, and it would then flag a
+  // An update that adds nothing is dropped here. Its merged add could carry
+  // out after an earlier update of the same bin, and it would then flag a
   // saturation that it did not cause.
   logic update_take;
 
-  assign update_take = update_i && (events_i != '0);
+  assign update_take = update_i && (addend_i != '0);
 
   // ==========================================================================
   // Forwarding
@@ -82,26 +90,26 @@ module cm_msr_bins
   // The word read for an update lacks the three updates ahead of it. The
   // first is in the add stage, the second waits to write, and the third is
   // written at the edge of the read, where the RAM returns the old word. The
-  // events of those on the same bin are added to the update's own, and the
+  // amounts of those on the same bin are added to the update's own, and the
   // clamp of the merged sum equals that of the separate adds. The third has
   // left the pipeline by the add stage, so it is matched as the update enters.
-  logic         match_first;
-  logic         match_second;
-  logic         match_third;
-  addend_t      first_events;
-  addend_t      second_events;
-  event_count_t third_events;
-  addend_t      carried_events;
-  addend_t      addend;
+  logic    match_first;
+  logic    match_second;
+  logic    match_third;
+  merged_t first_amount;
+  merged_t second_amount;
+  amount_t third_amount;
+  merged_t carried_amount;
+  merged_t addend;
 
   assign match_first    = add_valid_q && (add_q.bin == read_q.bin);
   assign match_second   = write_valid_q && (write_q.bin == read_q.bin);
   assign match_third    = write_valid_q && (write_q.bin == bin_i);
-  assign first_events   = match_first ? ADDEND_W'(add_q.events) : '0;
-  assign second_events  = match_second ? ADDEND_W'(write_q.events) : '0;
-  assign third_events   = match_third ? write_q.events : '0;
-  assign carried_events = ADDEND_W'(read_q.events) + ADDEND_W'(read_q.third);
-  assign addend         = carried_events + first_events + second_events;
+  assign first_amount   = match_first ? MERGED_W'(add_q.amount) : '0;
+  assign second_amount  = match_second ? MERGED_W'(write_q.amount) : '0;
+  assign third_amount   = match_third ? write_q.amount : '0;
+  assign carried_amount = MERGED_W'(read_q.amount) + MERGED_W'(read_q.third);
+  assign addend         = carried_amount + first_amount + second_amount;
 
   // ==========================================================================
   // Read stage
@@ -114,20 +122,17 @@ module cm_msr_bins
     end
   end
 
+  // The stage registers load in every cycle and are only read with their
+  // valid bits, so they need no enable
   always_ff @(posedge clk_i) begin
-    if (update_take) begin
-      read_q.bin    <= bin_i;
-      read_q.events <= events_i;
-      read_q.third  <= third_events;
-    end
+    read_q.bin    <= bin_i;
+    read_q.amount <= addend_i;
+    read_q.third  <= third_amount;
   end
 
   // ==========================================================================
   // Add stage
   // ==========================================================================
-  logic host_look_q;
-  logic word_load;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       add_valid_q <= 1'b0;
@@ -137,23 +142,17 @@ module cm_msr_bins
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
-      add_q.bin    <= read_q.bin;
-      add_q.events <= read_q.events;
-      add_q.addend <= addend;
-    end
+    add_q.bin    <= read_q.bin;
+    add_q.amount <= read_q.amount;
+    add_q.addend <= addend;
   end
 
   // The word register also holds a host read, which only runs in a cycle
   // that leaves the read stage empty
   bin_value_t ram_rdata;
 
-  assign word_load = read_valid_q || host_look_q;
-
   always_ff @(posedge clk_i) begin
-    if (word_load) begin
-      word_q <= ram_rdata;
-    end
+    word_q <= ram_rdata;
   end
 
   // ==========================================================================
@@ -164,8 +163,8 @@ module cm_msr_bins
   bin_value_t                 value_next;
 
   assign sum        = BIN_SUM_W'(word_q) + BIN_SUM_W'(add_q.addend);
-  assign sum_carry  = sum[MSR_VALUE_W];
-  assign value_next = sum_carry ? '1 : sum[MSR_VALUE_W-1:0];
+  assign sum_carry  = sum[VALUE_W];
+  assign value_next = sum_carry ? '1 : sum[VALUE_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,11 +177,9 @@ module cm_msr_bins
   end
 
   always_ff @(posedge clk_i) begin
-    if (add_valid_q) begin
-      write_q.bin    <= add_q.bin;
-      write_q.events <= add_q.events;
-      write_q.value  <= value_next;
-    end
+    write_q.bin    <= add_q.bin;
+    write_q.amount <= add_q.amount;
+    write_q.value  <= value_next;
   end
 
   // ==========================================================================
@@ -222,28 +219,12 @@ module cm_msr_bins
   // ==========================================================================
   // Host reads
   // ==========================================================================
-  logic       read_pending_q;
-  bin_index_t read_bin_q;
-  logic       host_read;
-  logic       rdata_valid_q;
+  // The owner holds a waiting read and its bin until it is taken
+  logic host_read;
+  logic host_look_q;
+  logic rdata_valid_q;
 
-  assign host_read = read_pending_q && !update_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pending_q <= 1'b0;
-    end else if (read_i) begin
-      read_pending_q <= 1'b1;
-    end else if (host_read) begin
-      read_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_i) begin
-      read_bin_q <= read_bin_i;
-    end
-  end
+  assign host_read = read_i && !update_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,6 +236,7 @@ module cm_msr_bins
     end
   end
 
+  assign read_taken_o  = host_read;
   assign rdata_valid_o = rdata_valid_q;
   assign rdata_o       = word_q;
 
@@ -268,14 +250,14 @@ module cm_msr_bins
   bin_value_t ram_wdata;
 
   assign ram_read  = update_take || host_read;
-  assign ram_raddr = update_take ? bin_i : read_bin_q;
+  assign ram_raddr = update_take ? bin_i : read_bin_i;
   assign ram_write = write_valid_q || sweep_write;
   assign ram_waddr = sweep_write ? sweep_bin_q : write_q.bin;
   assign ram_wdata = sweep_write ? '0 : write_q.value;
 
   cm_ram_1r1w #(
-      .DEPTH(MSR_BINS),
-      .WIDTH(MSR_VALUE_W)
+      .DEPTH(BINS),
+      .WIDTH(VALUE_W)
   ) u_ram (
       .clk_i  (clk_i),
       .read_i (ram_read),
