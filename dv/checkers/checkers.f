@@ -18,3 +18,4 @@ dv/checkers/cm_feat_checker.sv
 dv/checkers/cm_time_checker.sv
 dv/checkers/cm_fab_wave_checker.sv
 dv/checkers/cm_msr_checker.sv
+dv/checkers/cm_tof_checker.sv
