@@ -487,7 +487,89 @@ carries each fix (section 18).
      - msr_reset (a run right after reset from a random state, and a START
        during the reset sweep refused), msr_unit_reset
 
-8 Consequence of the requirements
+8 Review of time of flight
+==========================
+
+The plan of the time-of-flight unit was reviewed before its design work, by
+working ordinary pairs, limits, errors and mode changes through the plan and
+the released specification, and by recomputing the budgets. The units and
+widths of c, T and f (o from -16 to 14), c modulo 2^16 on the 13-bit release
+counter against sync loads and bank swaps, the reach and the drop of stored
+events against 16-bit aliasing, at most one pair per slot and edge, sixteen
+channels releasing on one edge at T = 1 (releases of a channel at least 17
+edges apart, so sixteen refills fit), a push and a pop on one edge, the
+105-bit record in three 32 x 46 columns, the 128 x 32 bin arrays in macros,
+the free window at 0x1000, and the timing of the select and add, the bin
+stage and the 32-bit saturating add all held. The faults below were shown
+with a case, and the Comrie-PSD Interface Specification carries each fix
+(section 19).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 34
+     - ENABLE = 0 completes at edge x and CLEAR at x + 2. A pair formed at
+       the last enabled edge reads bin 1 at x + 4, the sweep writes 0, and
+       the update writes the old value plus one at x + 6, so the cleared bin
+       holds a count from before the clear. A slot or window write in the
+       same gap changes the bin of a pair in flight.
+     - high
+     - The unit stays busy for a fixed drain of 16 edges after pairing is
+       turned off, until the last update is written. CLEAR, slot and window
+       writes while busy are refused with PSLVERR and CFG_ERROR.
+     - tof_unit_commands (ENABLE off, then a clear and slot and window
+       writes at every edge of the drain), tof_registers
+   * - 35
+     - L = 4,095. A start event releases at u, the block goes idle, L = 800
+       is written and a run starts. A stop event releasing at u + 900 pairs
+       with the stored start at T = 7,200 units (bin 56 at W = 7), although
+       its true T is 33,560 units, outside every window.
+     - medium
+     - The stored events are emptied at every run start as well as when
+       pairing starts.
+     - tof_edges (pairing left on across two runs with L changed between
+       them, a start at the end of the first and a stop early in the
+       second), tof_unit_commands
+   * - 36
+     - The 128 x 10 fine store of the release stage is 16% of a
+       fakeregfile_128x64, so the wrapper's own rule builds it as 1,280
+       flops and a 128:1 read multiplexer (about 4,000 cells), and the
+       release stage's budget fails.
+     - medium
+     - cm_ram_1r1w gains a per-instance parameter that forces the macro,
+       used for this store alone with its reason at the instance.
+     - make synth (cm_rel with the store listed as a macro)
+   * - 37
+     - Decisions D1 (f = +40, release at 1,000) and D2 (f = -200) queued on
+       channel 0. The pop at 999 moves D2's field to the head, so the field
+       beside the strobe seen at 1,000 is -200 and T is off by 240 units.
+       With the queue empty the field is stale.
+     - medium
+     - The field taken with a strobe is the released decision's own,
+       registered with the strobe at the pop edge.
+     - tof_release_burst (back-to-back decisions on one channel with
+       different f, every field equal to the model's), the fine-field proof
+       and its checker
+   * - 38
+     - T = 32, DT = 256 samples, W = 4, T0 = 2,000 units. A1 at edge 0
+       (f = 64), A2 at 511 (f = 0), B at 512 (f = 0). (A1, B) has T = 4,032
+       units, inside the window, but B pairs with A2 (T = 8, outside), so
+       the plan's promise that a window inside the dead time counts every
+       pair once fails.
+     - low
+     - The exactly-once bound is stated exactly, with both window ends
+       inside +-(8 (2 DT_min - 1) - S) units and S the spread of f. Beyond
+       it the nearest earlier event is used.
+     - model_selftest (this case), tof_unit_bound (pairs just inside and
+       just beyond the bound), tof_edges
+
+9 Consequence of the requirements
 =================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
