@@ -2119,7 +2119,8 @@ counted exactly once when
 with DT_min the smaller effective dead time of the two channels in samples
 (section 9.3) and S = 16 (PEAK_WINDOW_max - 2) + 15 + 16 PRE_max, where
 PEAK_WINDOW_max and PRE_max are the larger of the two channels' values. Two
-strobes of a channel are at least 2 DT - 1 edges apart, and 8 o + q of a
+strobes of a channel are at least 2 DT - 1 edges apart (two triggers are 2 DT
+slot edges apart, and a port age is 1 or 2), and the fine field 16 o + q of a
 pulse of the channel lies in -16 PRE to 16 (PEAK_WINDOW - 2) + 15, so no
 second event of either channel can fall between the two events of such a
 pair. With a wider window the nearest earlier event of the other role is
