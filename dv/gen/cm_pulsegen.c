@@ -16,6 +16,8 @@
 #define PG_TWO_PI       6.283185307179586
 #define PG_STEPS        64
 #define PG_NU_MAX       8
+#define PG_PAIRS        8
+#define PG_FLIGHT_CUT   8.0
 
 // ============================================================================
 // State
@@ -111,6 +113,42 @@ typedef struct {
 static pg_source_t pg_source;
 
 // ============================================================================
+// Flight pairs
+// ============================================================================
+typedef struct {
+  int    start_channel;
+  int    stop_channel;
+  int    kind;
+  double rate;
+  double mean;
+  double sigma;
+  double amp_min;
+  double amp_max;
+
+  uint64_t rng;
+  int      have_spare;
+  double   spare;
+  double   next_time;
+} pg_pair_t;
+
+typedef struct {
+  double start;
+  double flight;
+  int    pair;
+  int    start_channel;
+  int    stop_channel;
+  int    kind;
+} pg_flight_t;
+
+static pg_pair_t pg_pairs[PG_PAIRS];
+
+static struct {
+  pg_flight_t *items;
+  int          count;
+  int          capacity;
+} pg_flights;
+
+// ============================================================================
 // Random numbers
 // ============================================================================
 static uint64_t splitmix(uint64_t value) {
@@ -133,18 +171,22 @@ static double uniform(pg_channel_t *chan) {
   return uniform_from(&chan->rng);
 }
 
-static double gauss(pg_channel_t *chan) {
+static double gauss_from(uint64_t *state, int *have_spare, double *spare) {
   double radius, angle;
 
-  if (chan->have_spare) {
-    chan->have_spare = 0;
-    return chan->spare;
+  if (*have_spare) {
+    *have_spare = 0;
+    return *spare;
   }
-  radius = sqrt(-2.0 * log(uniform(chan)));
-  angle  = PG_TWO_PI * uniform(chan);
-  chan->spare      = radius * sin(angle);
-  chan->have_spare = 1;
+  radius = sqrt(-2.0 * log(uniform_from(state)));
+  angle  = PG_TWO_PI * uniform_from(state);
+  *spare      = radius * sin(angle);
+  *have_spare = 1;
   return radius * cos(angle);
+}
+
+static double gauss(pg_channel_t *chan) {
+  return gauss_from(&chan->rng, &chan->have_spare, &chan->spare);
 }
 
 static void reseed(int ch) {
@@ -403,6 +445,97 @@ static void source_reset(void) {
 }
 
 // ============================================================================
+// Flights
+// ============================================================================
+// Samples ahead of a pair's time at which it is drawn, so that a stop pulse
+// at the shortest flight time still lies ahead of every channel
+static double flight_lookahead(const pg_pair_t *pair) {
+  double early = PG_FLIGHT_CUT * pair->sigma - pair->mean;
+  return (early > 0.0 ? early : 0.0) + 1.0;
+}
+
+static void flight_draw(pg_pair_t *pair, double from) {
+  if (pair->rate > 0.0) {
+    pair->next_time = from - log(uniform_from(&pair->rng)) * PG_SAMPLE_RATE / pair->rate;
+  } else {
+    pair->next_time = HUGE_VAL;
+  }
+}
+
+// A new rate or flight time restarts the pair's arrivals one lookahead
+// past the latest channel, so its first pair is not drawn late
+static void flight_restart(pg_pair_t *pair) {
+  flight_draw(pair, source_clock() + flight_lookahead(pair));
+}
+
+static void flight_emit(int index) {
+  pg_pair_t   *pair  = &pg_pairs[index];
+  double       start = pair->next_time;
+  double       normal, first, second;
+  pg_flight_t *flight;
+
+  do {
+    normal = gauss_from(&pair->rng, &pair->have_spare, &pair->spare);
+  } while (fabs(normal) > PG_FLIGHT_CUT);
+  first  = pair->amp_min + (pair->amp_max - pair->amp_min) * uniform_from(&pair->rng);
+  second = pair->amp_min + (pair->amp_max - pair->amp_min) * uniform_from(&pair->rng);
+
+  if (pg_flights.count == pg_flights.capacity) {
+    pg_flights.capacity = pg_flights.capacity ? 2 * pg_flights.capacity : 256;
+    pg_flights.items = (pg_flight_t *)realloc(pg_flights.items,
+                                              (size_t)pg_flights.capacity * sizeof(pg_flight_t));
+  }
+  flight = &pg_flights.items[pg_flights.count++];
+  flight->start         = start;
+  flight->flight        = pair->mean + pair->sigma * normal;
+  flight->pair          = index;
+  flight->start_channel = pair->start_channel;
+  flight->stop_channel  = pair->stop_channel;
+  flight->kind          = pair->kind;
+
+  insert_sorted(&pg_chan[pair->start_channel].burst, start, first, pair->kind);
+  insert_sorted(&pg_chan[pair->start_channel].truth, start, first, pair->kind);
+  insert_sorted(&pg_chan[pair->stop_channel].burst, start + flight->flight, second, 1);
+  insert_sorted(&pg_chan[pair->stop_channel].truth, start + flight->flight, second, 1);
+  flight_draw(pair, start);
+}
+
+// Like the bursts, every pair due by `now` is drawn before any channel
+// computes sample `now`
+static void flight_advance(double now) {
+  int index;
+
+  for (index = 0; index < PG_PAIRS; index++) {
+    pg_pair_t *pair = &pg_pairs[index];
+    while (pair->next_time - flight_lookahead(pair) <= now) {
+      flight_emit(index);
+    }
+  }
+}
+
+static void flight_reset(void) {
+  int index;
+
+  free(pg_flights.items);
+  memset(&pg_flights, 0, sizeof(pg_flights));
+  for (index = 0; index < PG_PAIRS; index++) {
+    pg_pair_t *pair = &pg_pairs[index];
+    memset(pair, 0, sizeof(*pair));
+    pair->start_channel = 2 * index;
+    pair->stop_channel  = 2 * index + 1;
+    pair->mean          = 10.0;
+    pair->amp_min       = 200.0;
+    pair->amp_max       = 4000.0;
+    pair->rng = splitmix(splitmix((uint64_t)pg_seed) ^ 0x666C69676874ull ^
+                         ((uint64_t)(index + 1) << 48));
+    if (!pair->rng) {
+      pair->rng = 1;
+    }
+    pair->next_time = HUGE_VAL;
+  }
+}
+
+// ============================================================================
 // Entry points
 // ============================================================================
 void pg_reset(unsigned seed) {
@@ -431,6 +564,7 @@ void pg_reset(unsigned seed) {
     draw_arrival(chan, 0.0);
   }
   source_reset();
+  flight_reset();
 }
 
 static void set_one(int ch, const char *key, double value) {
@@ -575,8 +709,9 @@ int pg_next(int ch) {
     draw_arrival(chan, chan->next_arrival);
   }
 
-  // Bursts up to this sample, on every channel
+  // Bursts and flight pairs up to this sample, on every channel
   source_advance(now);
+  flight_advance(now);
 
   // Burst pulses go after the channel's own, to keep its sum unchanged
   // while the source is off
@@ -661,4 +796,82 @@ int pg_burst_truth(int index, double *start, int *detected) {
     *detected = pg_source.items[index].detected;
   }
   return pg_source.items[index].emitted;
+}
+
+static void flight_set_one(int index, const char *key, double value) {
+  pg_pair_t *pair    = &pg_pairs[index];
+  long       channel = lround(value);
+
+  if (!strcmp(key, "start_channel")) {
+    if (channel >= 0 && channel < PG_CHANNELS) {
+      pair->start_channel = (int)channel;
+    }
+  } else if (!strcmp(key, "stop_channel")) {
+    if (channel >= 0 && channel < PG_CHANNELS) {
+      pair->stop_channel = (int)channel;
+    }
+  } else if (!strcmp(key, "kind")) {
+    pair->kind = value != 0.0;
+  } else if (!strcmp(key, "rate_cps")) {
+    pair->rate = value;
+    flight_restart(pair);
+  } else if (!strcmp(key, "flight_mean")) {
+    pair->mean = value;
+    flight_restart(pair);
+  } else if (!strcmp(key, "flight_sigma")) {
+    pair->sigma = value > 0.0 ? value : 0.0;
+    flight_restart(pair);
+  } else if (!strcmp(key, "amp_min")) {
+    pair->amp_min = value;
+  } else if (!strcmp(key, "amp_max")) {
+    pair->amp_max = value;
+  }
+}
+
+void pg_flight_set(int pair, const char *key, double value) {
+  int index;
+
+  if (!key) {
+    return;
+  }
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+  if (pair < 0) {
+    for (index = 0; index < PG_PAIRS; index++) {
+      flight_set_one(index, key, value);
+    }
+  } else if (pair < PG_PAIRS) {
+    flight_set_one(pair, key, value);
+  }
+}
+
+int pg_flight_count(void) {
+  return pg_flights.count;
+}
+
+int pg_flight_truth(int index, double *start, double *flight) {
+  if (index < 0 || index >= pg_flights.count) {
+    return -1;
+  }
+  if (start) {
+    *start = pg_flights.items[index].start;
+  }
+  if (flight) {
+    *flight = pg_flights.items[index].flight;
+  }
+  return pg_flights.items[index].pair;
+}
+
+int pg_flight_route(int index, int *start_channel, int *stop_channel) {
+  if (index < 0 || index >= pg_flights.count) {
+    return -1;
+  }
+  if (start_channel) {
+    *start_channel = pg_flights.items[index].start_channel;
+  }
+  if (stop_channel) {
+    *stop_channel = pg_flights.items[index].stop_channel;
+  }
+  return pg_flights.items[index].kind;
 }

@@ -8,6 +8,7 @@
 #include "cm_model.h"
 #include "cm_model_int.h"
 #include "cm_model_msr.h"
+#include "cm_model_tof.h"
 
 // ============================================================================
 // Queues
@@ -24,6 +25,7 @@ typedef struct {
   int      late;
   int      bank;
   int      model_class;
+  int      fine;
   int32_t  score;
   int32_t  energy;
 } record_t;
@@ -39,6 +41,7 @@ typedef struct {
   int64_t edge;
   int     channel;
   int     class_id;
+  int     fine;
 } strobe_t;
 
 typedef struct {
@@ -70,6 +73,12 @@ typedef struct {
 #define SWAP_HISTORY  64
 #define IDLE_HISTORY  64
 #define ISSUE_HISTORY 256
+#define FINE_HISTORY  64
+
+typedef struct {
+  int64_t edge;
+  int     fine;
+} fine_entry_t;
 
 typedef struct {
   int64_t edge;
@@ -153,6 +162,12 @@ typedef struct {
   queue_t  routing;
   queue_t  records_seen;
   heap_t   strobes;
+
+  // Strobes not yet given to the time-of-flight model, and the fine fields
+  // of each channel's latest strobes
+  heap_t       tof_strobes;
+  fine_entry_t fines[CMM_CHANNELS][FINE_HISTORY];
+  int          fine_count[CMM_CHANNELS];
 
   // Histogram, and the hits of records that met a HIST_CTRL.BANK write at
   // one edge, which are binned with either filter
@@ -260,6 +275,14 @@ enum {
 #define MSR_REG_END      0x021C
 #define MSR_WINDOW_FIRST 0x0800
 #define MSR_WINDOW_END   0x0C28
+
+// Time-of-flight registers and window
+#define TOF_REG_FIRST    0x0300
+#define TOF_REG_STATUS   0x0304
+#define TOF_REG_END      0x0360
+#define TOF_WINDOW_FIRST 0x1000
+#define TOF_WINDOW_END   0x2000
+#define TOF_IN_PAIRS     0x00Cu
 
 // ============================================================================
 // Queues
@@ -770,6 +793,7 @@ static int issue(const cmm_pulse_t *pulse, int64_t edge) {
   record.score       = decision.margin;
   record.class_id    = decision.class_id;
   record.model_class = decision.model_class;
+  record.fine        = 16 * pulse->offset + pulse->fraction;
   record.energy      = pulse->features[6];
 
   // Release on the 13-bit counter, so a late decision is judged modulo 8192
@@ -784,14 +808,20 @@ static int issue(const cmm_pulse_t *pulse, int64_t edge) {
   queue_push(&model.records, &record);
   queue_push(&model.routing, &record);
   if (!record.late) {
-    strobe_t strobe;
+    strobe_t      strobe;
+    fine_entry_t *entry;
     strobe.edge     = record.release;
     strobe.channel  = record.channel;
     strobe.class_id = record.class_id;
+    strobe.fine     = record.fine;
     heap_push(&model.strobes, &strobe);
+    heap_push(&model.tof_strobes, &strobe);
     if (record.release > model.last_release) {
       model.last_release = record.release;
     }
+    entry = &model.fines[record.channel][model.fine_count[record.channel]++ % FINE_HISTORY];
+    entry->edge = record.release;
+    entry->fine = record.fine;
   }
   model.last_decide = record.decide;
 
@@ -961,11 +991,13 @@ void cm_model_reset(void) {
   queue_free(&model.routing);
   queue_free(&model.records_seen);
   free(model.strobes.items);
+  free(model.tof_strobes.items);
   memset(&model, 0, sizeof(model));
   cmm_front_reset();
   cmm_class_reset();
   wave_reset();
   cm_msr_reset();
+  cm_tof_reset();
   if (ratio_log) {
     fflush(ratio_log);
   }
@@ -1090,6 +1122,67 @@ static int msr_register_read(int addr, uint32_t *data) {
 }
 
 // ============================================================================
+// Time of flight
+// ============================================================================
+// The edges a read completing at the next time-of-flight edge can sample
+#define TOF_READ_SPAN 8
+
+static int tof_write(int addr, uint32_t data, int strb, int64_t edge) {
+  int error = cm_tof_write(addr, data, strb, edge, edge - 2);
+
+  if (error && cm_tof_cfg_error()) {
+    model.irq_status |= IRQ_CFG_ERROR;
+  }
+  return error;
+}
+
+static int tof_register_read(int addr, uint32_t *data) {
+  int64_t last = cm_tof_last_edge();
+
+  if (addr == TOF_REG_STATUS) {
+    return cm_tof_status_window(last + 1 - TOF_READ_SPAN, last + 1, data);
+  }
+  *data = cm_tof_register(addr);
+  return 1;
+}
+
+// A bin is known while no edge the read can sample is PAIRING or DRAINING
+// and no clear falls among them
+static int tof_window_read(int addr, uint32_t *data) {
+  int     slot  = (addr - TOF_WINDOW_FIRST) >> 9;
+  int     bin   = ((addr - TOF_WINDOW_FIRST) & 0x1FF) >> 2;
+  int64_t last  = cm_tof_last_edge();
+  int64_t first = last + 1 - TOF_READ_SPAN;
+  int64_t edge;
+
+  *data = cm_tof_bin(slot, bin);
+  for (edge = first; edge <= last + 1; edge++) {
+    if (cm_tof_status(edge) & TOF_IN_PAIRS) {
+      return 0;
+    }
+  }
+  return cm_tof_bin_at(slot, bin, first > 0 ? first : 0) == *data;
+}
+
+static void tof_edges_to(int64_t last) {
+  while (cm_tof_last_edge() < last) {
+    cm_tof_edge(cm_tof_last_edge() + 1);
+  }
+}
+
+// Every strobe up to `edge` is known once the engine has issued up to the
+// horizon, so each edge is given with its strobes and then ended
+static void tof_feed(int64_t edge) {
+  while (model.tof_strobes.count && model.tof_strobes.items[0].edge <= edge) {
+    const strobe_t *top = &model.tof_strobes.items[0];
+    tof_edges_to(top->edge - 1);
+    cm_tof_strobe(top->edge, top->channel, top->class_id, top->fine);
+    heap_pop(&model.tof_strobes);
+  }
+  tof_edges_to(edge);
+}
+
+// ============================================================================
 // APB writes
 // ============================================================================
 static uint32_t merge(uint32_t old, uint32_t data, int strb) {
@@ -1195,6 +1288,7 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
         }
         if (!model.ctrl) {
           cmm_front_run_start(edge);
+          cm_tof_run_start(edge);
           if (model.run_count == IDLE_HISTORY) {
             memmove(&model.run_on[0], &model.run_on[1], sizeof(int64_t) * (IDLE_HISTORY - 1));
             memmove(&model.run_off[0], &model.run_off[1], sizeof(int64_t) * (IDLE_HISTORY - 1));
@@ -1554,6 +1648,9 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
   if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
     return msr_write(addr, data, strb, edge);
   }
+  if (addr >= TOF_REG_FIRST && addr < TOF_REG_END) {
+    return tof_write(addr, data, strb, edge);
+  }
   if (addr < 0x0100) {
     return write_global(addr, data, strb, edge, idle);
   }
@@ -1587,6 +1684,12 @@ static int mapped(int addr) {
   }
   if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
     return 1;
+  }
+  if (addr >= TOF_WINDOW_FIRST && addr < TOF_WINDOW_END) {
+    return 1;
+  }
+  if (addr >= TOF_REG_FIRST && addr < TOF_REG_END) {
+    return cm_tof_mapped(addr);
   }
   return addr <= REG_BASE_SCORE_3;
 }
@@ -1634,7 +1737,7 @@ static int swap_register_read(int offset, uint32_t *data) {
 static int read_global(int offset, uint32_t *data) {
   switch (offset) {
     case REG_ID:            *data = 0x43505344; return 1;
-    case REG_VERSION:       *data = 0x00040000; return 1;
+    case REG_VERSION:       *data = 0x00050000; return 1;
     case REG_CTRL:          *data = model.ctrl; return 1;
     case REG_LATENCY:       *data = model.latency; return 1;
     case REG_LATENCY_MIN:   *data = (uint32_t)latency_min(); return 1;
@@ -1710,11 +1813,17 @@ int cm_model_apb_read(int addr, uint32_t *data) {
     *data = model.hist[(addr - 0x4000) >> 2];
     return quiescent();
   }
+  if (addr >= TOF_WINDOW_FIRST && addr < TOF_WINDOW_END) {
+    return tof_window_read(addr, data);
+  }
   if (addr >= MSR_WINDOW_FIRST && addr < MSR_WINDOW_END) {
     return msr_window_read(addr, data);
   }
   if (addr >= 0x0400 && addr < 0x0800) {
     return read_channel((addr - 0x0400) >> 6, addr & 0x3F, data);
+  }
+  if (addr >= TOF_REG_FIRST) {
+    return tof_register_read(addr, data);
   }
   if (addr >= MSR_REG_FIRST) {
     return msr_register_read(addr, data);
@@ -1750,6 +1859,7 @@ void cm_model_advance(int64_t edge) {
   schedule(model.horizon);
   route(edge);
   wave_advance();
+  tof_feed(edge);
   msr_irq_sync();
   model.edge = edge;
 }
@@ -1802,6 +1912,23 @@ int cm_model_next_event(uint32_t *words) {
 
 int64_t cm_model_last_decide(void) {
   return model.last_decide;
+}
+
+int cm_model_strobe_fine(int ch, int64_t edge, int *fine) {
+  int index;
+
+  *fine = 0;
+  if (ch < 0 || ch >= CMM_CHANNELS) {
+    return 0;
+  }
+  for (index = 0; index < FINE_HISTORY && index < model.fine_count[ch]; index++) {
+    const fine_entry_t *entry = &model.fines[ch][index];
+    if (entry->edge == edge) {
+      *fine = entry->fine;
+      return 1;
+    }
+  }
+  return 0;
 }
 
 uint32_t cm_model_hist_bin(int bin) {

@@ -75,6 +75,13 @@ int cm_model_next_event(uint32_t *words);
 // Decision edge t_d of the last pulse the engine has issued so far.
 int64_t cm_model_last_decide(void);
 
+// Fine field f = 16 o + q of the pulse whose strobe the model releases on
+// channel `ch` at edge `edge`, from the model's own offset o and fraction q.
+// Returns 1 with the field in *fine, or 0 when the model releases no strobe
+// there. The last 64 strobes of each channel are kept, including strobes
+// not yet due.
+int cm_model_strobe_fine(int ch, int64_t edge, int *fine);
+
 // Expected value of a histogram bin over every record routed to it so far
 // (assuming no histogram drop).
 uint32_t cm_model_hist_bin(int bin);

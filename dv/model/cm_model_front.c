@@ -188,6 +188,7 @@ static void finish_pulse(int ch) {
   if (mc == g) {
     flags |= 1 << 3;
     pulse.fraction  = 0;
+    pulse.offset    = -cfg->pre;
     pulse.time_base = (ts - (uint64_t)(2 * cfg->pre)) & CMM_TS_MASK;
   } else {
     int64_t a     = chan->history[(mc - 1) & (CMM_HISTORY - 1)].s - b;
@@ -201,7 +202,8 @@ static void finish_pulse(int ch) {
         break;
       }
     }
-    pulse.time_base = (ts + (uint64_t)(2 * (mc - 1 - nt))) & CMM_TS_MASK;
+    pulse.offset    = (int)(mc - 1 - nt);
+    pulse.time_base = (ts + (uint64_t)(2 * pulse.offset)) & CMM_TS_MASK;
   }
   pulse.features[7] = flags;
 

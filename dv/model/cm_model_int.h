@@ -93,6 +93,7 @@ typedef struct {
   int     baseline;
   int     stamp;
   int     fraction;
+  int     offset;
   uint64_t time_base;
   uint16_t seq;
   int64_t port_edge;

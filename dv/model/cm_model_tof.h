@@ -57,6 +57,17 @@ int cm_tof_refuse_window(int addr, uint32_t data, int strb, int64_t first, int64
 // TOF_STATUS at edge `edge` (at most the last edge given plus one).
 uint32_t cm_tof_status(int64_t edge);
 
+// TOF_STATUS as read by a transfer that can sample any edge from `first` to
+// `last`. Returns 1 when the value is the same and known at all of them, which
+// SATURATED is not in the 8 edges from the pair that set it. *status is the
+// value at `last`.
+int cm_tof_status_window(int64_t first, int64_t last, uint32_t *status);
+
+// Whether a time-of-flight register is at `addr`, which holds for TOF_CTRL,
+// TOF_STATUS and the slot registers, and for no other word of 0x0300 to
+// 0x035F.
+int cm_tof_mapped(int addr);
+
 // Register value (0x0300 to 0x035C) as read now. TOF_CTRL reads ENABLE only.
 uint32_t cm_tof_register(int addr);
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// pulsegen_check.c : pulse generator stream dumps and burst statistics
+// pulsegen_check.c : pulse generator streams, burst and flight statistics
 // ============================================================================
 
 #include <math.h>
@@ -50,6 +50,15 @@ static int streams(unsigned seed, long samples, const char *path, const char *mo
     pg_burst_set("rate_cps", 0.0);
   } else if (!strcmp(mode, "on")) {
     pg_burst_set("rate_cps", 1.0e6);
+  } else if (!strcmp(mode, "flight_zero")) {
+    pg_flight_set(-1, "flight_sigma", 2.0);
+    pg_flight_set(3, "kind", 1.0);
+    pg_flight_set(0, "rate_cps", 1.0e6);
+    pg_flight_set(0, "rate_cps", 0.0);
+  } else if (!strcmp(mode, "flight_on")) {
+    pg_flight_set(0, "rate_cps", 1.0e6);
+    pg_flight_set(3, "flight_mean", -5.0);
+    pg_flight_set(3, "rate_cps", 5.0e5);
   }
 #else
   (void)mode;
@@ -305,7 +314,7 @@ static uint64_t hash_add(uint64_t hash, const void *data, size_t size) {
   return hash;
 }
 
-static uint64_t ordered_run(unsigned seed, long samples, int order) {
+static uint64_t ordered_run(unsigned seed, long samples, int order, int flights) {
   uint64_t hash = 0xCBF29CE484222325ull;
   int     *codes = (int *)malloc((size_t)samples * CHANNELS * sizeof(int));
   long     index;
@@ -315,6 +324,14 @@ static uint64_t ordered_run(unsigned seed, long samples, int order) {
   pg_set(-1, "rate_cps", 1.0e6);
   pg_burst_set("rate_cps", 2.0e6);
   pg_burst_set("efficiency", 0.8);
+  if (flights) {
+    pg_flight_set(0, "flight_sigma", 4.0);
+    pg_flight_set(0, "rate_cps", 2.0e6);
+    pg_flight_set(5, "flight_mean", -20.0);
+    pg_flight_set(5, "flight_sigma", 5.0);
+    pg_flight_set(5, "kind", 1.0);
+    pg_flight_set(5, "rate_cps", 1.0e6);
+  }
 
   if (order == 0 || order == 1) {
     for (index = 0; index < samples; index++) {
@@ -350,19 +367,244 @@ static uint64_t ordered_run(unsigned seed, long samples, int order) {
     hash = hash_add(hash, &detected, sizeof(detected));
     hash = hash_add(hash, &emitted, sizeof(emitted));
   }
+  for (pulse = 0; pulse < pg_flight_count(); pulse++) {
+    double start, flight;
+    int    pair = pg_flight_truth(pulse, &start, &flight);
+    hash = hash_add(hash, &start, sizeof(start));
+    hash = hash_add(hash, &flight, sizeof(flight));
+    hash = hash_add(hash, &pair, sizeof(pair));
+  }
   free(codes);
   return hash;
 }
 
-static void order_independence(unsigned seed, long samples) {
-  uint64_t forward = ordered_run(seed, samples, 0);
-  uint64_t reverse = ordered_run(seed, samples, 1);
-  uint64_t blocks  = ordered_run(seed, samples, 2);
+static void order_independence(unsigned seed, long samples, int flights) {
+  uint64_t forward = ordered_run(seed, samples, 0, flights);
+  uint64_t reverse = ordered_run(seed, samples, 1, flights);
+  uint64_t blocks  = ordered_run(seed, samples, 2, flights);
   char     name[80], detail[160];
-  snprintf(name, sizeof(name), "channel order (seed %u)", seed);
+  snprintf(name, sizeof(name), "channel order (seed %u%s)", seed, flights ? ", flights" : "");
   snprintf(detail, sizeof(detail), "%016llx %016llx %016llx", (unsigned long long)forward,
            (unsigned long long)reverse, (unsigned long long)blocks);
   check_true(name, forward == reverse && forward == blocks, detail);
+}
+
+// ============================================================================
+// Flight pairs
+// ============================================================================
+// Four flight pairs, one of them off, beside Poisson pulses on every
+// channel. All sixteen channels are stepped in order, so a pair drawn while
+// sample i is computed must have both pulses after sample i - 1.
+typedef struct {
+  int    start_channel;
+  int    stop_channel;
+  int    kind;
+  double rate;
+  double mean;
+  double sigma;
+} flight_setup_t;
+
+static const flight_setup_t flight_setups[4] = {
+    {0, 1, 0, 1.0e6, 20.0, 3.0},
+    {5, 2, 1, 4.0e5, 40.0, 0.0},
+    {7, 6, 0, 2.0e5, -12.0, 6.0},
+    {9, 12, 1, 0.0, 10.0, 1.0},
+};
+
+typedef struct {
+  double   *start;
+  double   *amplitude;
+  int      *neutron;
+  int       count;
+} truth_t;
+
+static void truth_take(truth_t *truth, int ch) {
+  int index;
+
+  truth->count     = pg_count(ch);
+  truth->start     = (double *)malloc((size_t)(truth->count + 1) * sizeof(double));
+  truth->amplitude = (double *)malloc((size_t)(truth->count + 1) * sizeof(double));
+  truth->neutron   = (int *)malloc((size_t)(truth->count + 1) * sizeof(int));
+  for (index = 0; index < truth->count; index++) {
+    truth->neutron[index] = pg_truth(ch, index, &truth->start[index], &truth->amplitude[index]);
+  }
+}
+
+static void truth_free(truth_t *truth) {
+  free(truth->start);
+  free(truth->amplitude);
+  free(truth->neutron);
+}
+
+// Index of the entry starting exactly at `start`, or -1
+static int truth_find(const truth_t *truth, double start) {
+  int low = 0, high = truth->count - 1;
+
+  while (low <= high) {
+    int middle = (low + high) / 2;
+    if (truth->start[middle] < start) {
+      low = middle + 1;
+    } else if (truth->start[middle] > start) {
+      high = middle - 1;
+    } else {
+      return middle;
+    }
+  }
+  return -1;
+}
+
+static void flight_configure(double own_rate, int flights) {
+  int pair;
+
+  pg_set(-1, "rate_cps", own_rate);
+  if (!flights) {
+    return;
+  }
+  for (pair = 0; pair < 4; pair++) {
+    const flight_setup_t *setup = &flight_setups[pair];
+    pg_flight_set(pair, "start_channel", setup->start_channel);
+    pg_flight_set(pair, "stop_channel", setup->stop_channel);
+    pg_flight_set(pair, "kind", setup->kind);
+    pg_flight_set(pair, "flight_mean", setup->mean);
+    pg_flight_set(pair, "flight_sigma", setup->sigma);
+    pg_flight_set(pair, "rate_cps", setup->rate);
+  }
+}
+
+static void flight_statistics(unsigned seed, long samples) {
+  const double own_rate = 2.0e5;
+  truth_t  with[CHANNELS], without[CHANNELS];
+  double   sum[4] = {0}, square[4] = {0}, phase_sum = 0.0, deviation[4] = {0};
+  int      count[4] = {0}, late = 0, wrong_route = 0, missing = 0, wrong_kind = 0, extra = 0;
+  int      flight_pulses[CHANNELS] = {0};
+  long     index;
+  int      ch, pair, drawn = 0, total;
+  char     name[96], detail[160];
+
+  // Flights on, stepped channel by channel
+  pg_reset(seed);
+  flight_configure(own_rate, 1);
+  for (index = 0; index < samples; index++) {
+    for (ch = 0; ch < CHANNELS; ch++) {
+      pg_next(ch);
+      for (; drawn < pg_flight_count(); drawn++) {
+        double start, flight;
+        pg_flight_truth(drawn, &start, &flight);
+        if (start <= (double)index - 1.0 || start + flight <= (double)index - 1.0) {
+          late++;
+        }
+      }
+    }
+  }
+  for (ch = 0; ch < CHANNELS; ch++) {
+    truth_take(&with[ch], ch);
+  }
+  total = pg_flight_count();
+
+  // Every drawn pair: route and kinds as set, both pulses in the truth
+  for (index = 0; index < total; index++) {
+    double start, flight;
+    int    start_channel, stop_channel, at, kind;
+    const flight_setup_t *setup;
+    pair  = pg_flight_truth((int)index, &start, &flight);
+    kind  = pg_flight_route((int)index, &start_channel, &stop_channel);
+    setup = &flight_setups[pair];
+    if (start_channel != setup->start_channel || stop_channel != setup->stop_channel ||
+        kind != setup->kind) {
+      wrong_route++;
+    }
+    at = truth_find(&with[start_channel], start);
+    if (at < 0) {
+      missing++;
+    } else {
+      wrong_kind += with[start_channel].neutron[at] != setup->kind;
+      with[start_channel].neutron[at] = -1;
+    }
+    at = truth_find(&with[stop_channel], start + flight);
+    if (at < 0) {
+      missing++;
+    } else {
+      wrong_kind += with[stop_channel].neutron[at] != 1;
+      with[stop_channel].neutron[at] = -1;
+    }
+    flight_pulses[start_channel]++;
+    flight_pulses[stop_channel]++;
+    count[pair]++;
+    sum[pair] += flight;
+    square[pair] += flight * flight;
+    if (fabs(flight - setup->mean) > deviation[pair]) {
+      deviation[pair] = fabs(flight - setup->mean);
+    }
+    phase_sum += start - floor(start);
+  }
+
+  // The same run with the flights off, for the channels' own pulses
+  pg_reset(seed);
+  flight_configure(own_rate, 0);
+  for (index = 0; index < samples; index++) {
+    for (ch = 0; ch < CHANNELS; ch++) {
+      pg_next(ch);
+    }
+  }
+  for (ch = 0; ch < CHANNELS; ch++) {
+    int kept = 0, at;
+    truth_take(&without[ch], ch);
+    for (at = 0; at < with[ch].count; at++) {
+      if (with[ch].neutron[at] < 0) {
+        continue;
+      }
+      if (kept >= without[ch].count || with[ch].start[at] != without[ch].start[kept] ||
+          with[ch].amplitude[at] != without[ch].amplitude[kept] ||
+          with[ch].neutron[at] != without[ch].neutron[kept]) {
+        extra++;
+      }
+      kept++;
+    }
+    if (kept != without[ch].count || with[ch].count - flight_pulses[ch] != without[ch].count) {
+      extra++;
+    }
+  }
+
+  printf("seed %u, %ld samples: %d flight pairs\n", seed, samples, total);
+  snprintf(detail, sizeof(detail), "%d pairs drawn behind a channel", late);
+  check_true("pairs drawn ahead of every channel", late == 0, detail);
+  snprintf(detail, sizeof(detail), "%d pairs with other channels or kind", wrong_route);
+  check_true("channels and kind as set", wrong_route == 0, detail);
+  snprintf(detail, sizeof(detail), "%d pulses not in their channel's truth", missing);
+  check_true("both pulses of every pair", missing == 0, detail);
+  snprintf(detail, sizeof(detail), "%d pulses of the wrong kind", wrong_kind);
+  check_true("start and stop kinds as set", wrong_kind == 0, detail);
+  snprintf(detail, sizeof(detail), "%d own pulses differ or are missing", extra);
+  check_true("own pulses unchanged by the flights", extra == 0, detail);
+
+  for (pair = 0; pair < 4; pair++) {
+    const flight_setup_t *setup = &flight_setups[pair];
+    double expected = setup->rate * (double)samples / SAMPLE_RATE;
+    snprintf(name, sizeof(name), "pairs of flight pair %d", pair);
+    check(name, count[pair], expected, expected > 0.0 ? 5.0 * sqrt(expected) : 0.0);
+    if (!count[pair]) {
+      continue;
+    }
+    if (setup->sigma > 0.0) {
+      double n    = count[pair];
+      double mean = sum[pair] / n;
+      double sd   = sqrt((square[pair] - n * mean * mean) / (n - 1.0));
+      snprintf(name, sizeof(name), "mean flight of pair %d, samples", pair);
+      check(name, mean, setup->mean, 4.0 * setup->sigma / sqrt(n));
+      snprintf(name, sizeof(name), "flight sigma of pair %d, samples", pair);
+      check(name, sd, setup->sigma, 4.0 * setup->sigma / sqrt(2.0 * (n - 1.0)));
+    } else {
+      snprintf(name, sizeof(name), "largest flight offset of pair %d", pair);
+      check(name, deviation[pair], 0.0, 0.0);
+    }
+  }
+  check("mean sub-sample phase of the starts", phase_sum / total, 0.5,
+        4.0 * sqrt(1.0 / 12.0) / sqrt((double)total));
+
+  for (ch = 0; ch < CHANNELS; ch++) {
+    truth_free(&with[ch]);
+    truth_free(&without[ch]);
+  }
 }
 
 #endif
@@ -383,15 +625,24 @@ int main(int argc, char **argv) {
     for (run = 0; run < 3; run++) {
       burst_statistics(seeds[run], efficiency[run], 80000000L);
     }
-    order_independence(5, 40000);
-    order_independence(6, 40000);
+    order_independence(5, 40000, 0);
+    order_independence(6, 40000, 0);
     printf("burst checks: %d failures\n", failures);
     return failures != 0;
   }
+  if (argc == 2 && !strcmp(argv[1], "flights")) {
+    flight_statistics(11, 1000000L);
+    flight_statistics(12, 1000000L);
+    order_independence(7, 40000, 1);
+    printf("flight checks: %d failures\n", failures);
+    return failures != 0;
+  }
 #endif
-  fprintf(stderr, "usage: pulsegen_check streams SEED SAMPLES FILE off|zero|on\n");
+  fprintf(stderr,
+          "usage: pulsegen_check streams SEED SAMPLES FILE off|zero|on|flight_zero|flight_on\n");
 #ifndef PG_BASELINE
   fprintf(stderr, "       pulsegen_check bursts\n");
+  fprintf(stderr, "       pulsegen_check flights\n");
 #endif
   return 2;
 }

@@ -2,8 +2,8 @@
 # ============================================================================
 # pulsegen_check.py : correlated-source checks of the pulse generator
 # ============================================================================
-"""Check the pulse generator's burst mode, and that with it off every stream
-equals that of the generator before the mode was added."""
+"""Check the pulse generator's burst and flight modes, and that with them off
+every stream equals that of the generator before the burst mode was added."""
 
 import filecmp
 import os
@@ -74,24 +74,26 @@ def main():
         if subprocess.run([str(old_check), "streams", str(seed), str(SAMPLES), str(old_file),
                            "off"]).returncode != 0:
             return fail(f"baseline streams of seed {seed} not written")
-        for mode in ("off", "zero", "on"):
+        for mode in ("off", "zero", "on", "flight_zero", "flight_on"):
             new_file = out_dir / f"streams_{seed}_{mode}.dat"
             if subprocess.run([str(new_check), "streams", str(seed), str(SAMPLES), str(new_file),
                                mode]).returncode != 0:
                 return fail(f"streams of seed {seed} ({mode}) not written")
             same = filecmp.cmp(old_file, new_file, shallow=False)
-            # Bursts at 1e6 per second must show, or the compare proves nothing
-            good = same if mode != "on" else not same
-            print(f"streams seed {seed} source {mode:4s}: "
+            # Bursts and flights at 1e6 per second must show, or the compare
+            # proves nothing
+            good = not same if mode.endswith("on") else same
+            print(f"streams seed {seed} source {mode:11s}: "
                   f"{'equal to' if same else 'differ from'} baseline  {'ok' if good else 'FAIL'}")
             failures += not good
 
-    # Burst statistics and channel order
-    result = subprocess.run([str(new_check), "bursts"], capture_output=True, text=True)
-    sys.stdout.write(result.stdout)
-    lines = result.stdout.strip().splitlines()
-    if result.returncode != 0 or not lines or lines[-1] != "burst checks: 0 failures":
-        failures += 1
+    # Burst and flight statistics, and channel order
+    for mode in ("bursts", "flights"):
+        result = subprocess.run([str(new_check), mode], capture_output=True, text=True)
+        sys.stdout.write(result.stdout)
+        lines = result.stdout.strip().splitlines()
+        if result.returncode != 0 or not lines or lines[-1] != f"{mode[:-1]} checks: 0 failures":
+            failures += 1
 
     if failures:
         return fail(f"{failures} pulse generator checks failed")
