@@ -1062,7 +1062,8 @@ The map is divided as follows.
    * - 0x0200 to 0x021B
      - multiplicity analyzer registers (section 18.5)
    * - 0x0300 to 0x035F
-     - time-of-flight registers (section 19.5)
+     - time-of-flight registers (section 19.5), the words of no register
+       unmapped
    * - 0x0400 to 0x07FF
      - channel c at 0x0400 + 0x40 c
    * - 0x0800 to 0x0C27
@@ -2175,8 +2176,9 @@ shows the state at one edge of the transfer.
 
 A pair adds one to its bin. Bins are 32 bits wide and saturate at
 2^32 - 1. A pair that would pass 2^32 - 1 leaves the bin at 2^32 - 1 and
-sets TOF_STATUS.SATURATED within 32 edges of the later edge of its two
-events. The flag stays set until a clear. The bins add up over pairing
+sets TOF_STATUS.SATURATED within 8 edges of the later edge of its two
+events, so before the unit leaves DRAINING. The flag stays set until a
+clear. The bins add up over pairing
 periods and runs until a clear.
 
 Bin i of slot s is read at 0x1000 + 0x200 s + 4 i, one 32-bit word. Writes

@@ -72,7 +72,7 @@ module tb_cm_tof;
   localparam int READ_LEGAL_LIMIT = 60;
   localparam longint READ_LOOKBACK = 64;
   localparam longint BIN_WINDOW = 1024;
-  localparam longint SATURATE_EDGES = 32;
+  localparam longint SATURATE_EDGES = 8;
   localparam longint PAIR_HORIZON = 2200;
   localparam longint TEST_CYCLES = 64'd8_000_000;
 
@@ -765,7 +765,7 @@ module tb_cm_tof;
     check((seen & STATUS_STATE_MASK) == (expected & STATUS_STATE_MASK), $sformatf(
           "status of edge %0d is %03h, model %03h", at_edge - 1, seen, expected));
 
-    // SATURATED sets within 32 edges of the pair that passes full, and
+    // SATURATED sets within 8 edges of the pair that passes full, and
     // stays set until a clear
     saturated_now = expected[STATUS_SATURATED];
     saturated_due = saturated_now && at_edge - 1 - SATURATE_EDGES >= 0 &&
