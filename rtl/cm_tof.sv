@@ -82,9 +82,6 @@ module cm_tof
           phase_d = phase_q - 1'b1;
         end
       end
-      default: begin
-        state_d = STATE_IDLE;
-      end
     endcase
   end
 
