@@ -136,4 +136,10 @@ module cm_dma_format
 
   assign dma_fab_event_ready_o    = ring_format_ready_i && last;
 
+  // ==========================================================================
+  // Fields not in the event record
+  // ==========================================================================
+  logic unused_pulse;
+  assign unused_pulse = ^pulse.cfd_offset;
+
 endmodule

@@ -41,7 +41,6 @@ module cm_fab
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int unsigned RECORD_W = $bits(decision_t) - 1;
   localparam int unsigned HIT_W = $bits(hist_hit_t) - 1;
   localparam int unsigned EVENT_DEPTH = 8;
   localparam int unsigned HIST_DEPTH = 4;
@@ -74,11 +73,41 @@ module cm_fab
   // Event queue
   // ==========================================================================
   // Flops, because the formatter reads the 8 x 296-bit head directly
-  // and a 1R1W macro would add a read stage
-  logic                     event_in_ready;
-  logic                     event_out_valid;
-  logic [     RECORD_W-1:0] event_out_record;
-  logic [EVENT_COUNT_W-1:0] event_count;
+  // and a 1R1W macro would add a read stage. The event record has no field
+  // for the crossing offset, so the offset is not queued.
+  typedef struct packed {
+    class_e                    class_id;
+    logic [MODEL_CLASS_W-1:0]  model_class;
+    logic                      bank;
+    logic signed [SCORE_W-1:0] score;
+    logic [CHANNEL_W-1:0]      channel;
+    feature_vec_t              features;
+    logic [STAMP_W-1:0]        stamp;
+    logic [TIME_W-1:0]         time_stamp;
+    logic [SAMPLE_W-1:0]       baseline;
+    logic [SEQ_W-1:0]          seq;
+  } event_record_t;
+
+  localparam int unsigned RECORD_W = $bits(event_record_t);
+
+  event_record_t                     event_in_record;
+  event_record_t                     event_out_record;
+  logic                              event_in_ready;
+  logic                              event_out_valid;
+  logic          [EVENT_COUNT_W-1:0] event_count;
+
+  assign event_in_record = '{
+          class_id: tree_fab_decision_i.class_id,
+          model_class: tree_fab_decision_i.model_class,
+          bank: tree_fab_decision_i.bank,
+          score: tree_fab_decision_i.score,
+          channel: tree_fab_decision_i.pulse.channel,
+          features: tree_fab_decision_i.pulse.features,
+          stamp: tree_fab_decision_i.pulse.stamp,
+          time_stamp: tree_fab_decision_i.pulse.time_stamp,
+          baseline: tree_fab_decision_i.pulse.baseline,
+          seq: tree_fab_decision_i.pulse.seq
+      };
 
   cm_fifo #(
       .WIDTH(RECORD_W),
@@ -88,14 +117,29 @@ module cm_fab
       .rst_ni     (rst_ni),
       .in_valid_i (route[SINK_EVENT]),
       .in_ready_o (event_in_ready),
-      .in_data_i  (tree_fab_decision_i[RECORD_W-1:0]),
+      .in_data_i  (event_in_record),
       .out_valid_o(event_out_valid),
       .out_ready_i(dma_fab_event_ready_i),
       .out_data_o (event_out_record),
       .count_o    (event_count)
   );
 
-  assign fab_dma_event_o = {event_out_valid, event_out_record};
+  assign fab_dma_event_o = '{
+          valid: event_out_valid,
+          class_id: event_out_record.class_id,
+          model_class: event_out_record.model_class,
+          bank: event_out_record.bank,
+          score: event_out_record.score,
+          pulse: '{
+              channel: event_out_record.channel,
+              features: event_out_record.features,
+              stamp: event_out_record.stamp,
+              time_stamp: event_out_record.time_stamp,
+              cfd_offset: '0,
+              baseline: event_out_record.baseline,
+              seq: event_out_record.seq
+          }
+      };
 
   // ==========================================================================
   // Histogram queue
@@ -125,7 +169,7 @@ module cm_fab
       .count_o    (hist_count)
   );
 
-  assign fab_hist_hit_o  = {hist_out_valid, hist_out_hit};
+  assign fab_hist_hit_o = {hist_out_valid, hist_out_hit};
 
   // ==========================================================================
   // Waveform sink

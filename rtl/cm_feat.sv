@@ -37,7 +37,7 @@ module cm_feat
   localparam int unsigned SCALED_W = SIGNED_W + BASELINE_FRAC + 1;
   localparam int unsigned WINDOW_W = 5;
   localparam int unsigned RISE_W = 5;
-  localparam int unsigned OFFSET_W = 8;
+  localparam int unsigned OFFSET_W = CFD_OFFSET_W;
   localparam int unsigned TS_LOW_W = 24;
   localparam int unsigned TS_HIGH_W = TS_W - TS_LOW_W;
   localparam int unsigned GAIN_W = 16;
@@ -496,13 +496,13 @@ module cm_feat
   assign start_level = LEVEL_W'(regs_feat_channel_i[odd_live].cfd_fraction) *
       LEVEL_W'(head[odd_live].peak[SAMPLE_W-1:0]);
 
-  // Time base offset of a crossing at this sample
+  // Offset o of a crossing at this sample, in samples from the trigger
   always_comb begin
     if (first_live) begin
-      offset_live = -(OFFSET_W'(regs_feat_channel_i[odd_live].pre_trigger) <<< 1);
+      offset_live = -OFFSET_W'(regs_feat_channel_i[odd_live].pre_trigger);
     end else begin
-      offset_live = (OFFSET_W'(position_live[WINDOW_W-1:0]) - OFFSET_W'(1) -
-                     OFFSET_W'(regs_feat_channel_i[odd_live].pre_trigger)) <<< 1;
+      offset_live = OFFSET_W'(position_live[WINDOW_W-1:0]) - OFFSET_W'(1) -
+          OFFSET_W'(regs_feat_channel_i[odd_live].pre_trigger);
     end
   end
 
@@ -594,6 +594,7 @@ module cm_feat
   feature_t                   tail2_done;
   feature_t                   flags_done;
   logic signed [OFFSET_W-1:0] time_offset;
+  logic signed [  OFFSET_W:0] base_offset;
   logic        [  TS_LOW_W:0] ts_low_sum;
   logic                       ts_increment;
   logic                       ts_decrement;
@@ -621,11 +622,12 @@ module cm_feat
   end
 
   assign time_offset = time_offset_q[done_odd];
+  assign base_offset = {time_offset, 1'b0};
 
   // The 48-bit add is split: the low half and its carry here, the high half
   // one cycle later
   assign ts_low_sum   = {1'b0, active[done_odd].timestamp[TS_LOW_W-1:0]} +
-      {1'b0, TS_LOW_W'(time_offset)};
+      {1'b0, TS_LOW_W'(base_offset)};
   assign ts_increment = ts_low_sum[TS_LOW_W] && !time_offset[OFFSET_W-1];
   assign ts_decrement = !ts_low_sum[TS_LOW_W] && time_offset[OFFSET_W-1];
 
@@ -711,6 +713,7 @@ module cm_feat
   logic [1:0]                               hold_increment_q;
   logic [1:0]                               hold_decrement_q;
   logic [1:0][   FRAC_W-1:0]                hold_fraction_q;
+  logic [1:0][ OFFSET_W-1:0]                hold_offset_q;
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_hold
     logic finish_here;
@@ -736,6 +739,7 @@ module cm_feat
         hold_baseline_q[ch]             <= active[ch].baseline;
         hold_ts_low_q[ch]               <= ts_low_sum[TS_LOW_W-1:0];
         hold_ts_high_q[ch]              <= active[ch].timestamp[TS_W-1:TS_LOW_W];
+        hold_offset_q[ch]               <= time_offset;
         hold_increment_q[ch]            <= ts_increment;
         hold_decrement_q[ch]            <= ts_decrement;
       end else if (carry_here) begin
@@ -781,6 +785,7 @@ module cm_feat
     feat_arb_record_o.pulse.time_stamp = {
       hold_ts_high_q[record_odd], hold_ts_low_q[record_odd], hold_fraction_q[record_odd]
     };
+    feat_arb_record_o.pulse.cfd_offset = hold_offset_q[record_odd];
     feat_arb_record_o.pulse.baseline = hold_baseline_q[record_odd];
     feat_arb_record_o.pulse.seq = next_seq_q[record_odd];
   end

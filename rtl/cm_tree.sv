@@ -381,11 +381,12 @@ module cm_tree
   // before the decision. The write slot advances at every edge, so a slot is
   // rewritten only after RECORD_DEPTH edges.
   typedef struct packed {
-    logic [CHANNEL_W-1:0] channel;
-    logic [STAMP_W-1:0]   stamp;
-    logic [TIME_W-1:0]    time_stamp;
-    logic [SAMPLE_W-1:0]  baseline;
-    logic [SEQ_W-1:0]     seq;
+    logic [CHANNEL_W-1:0]           channel;
+    logic [STAMP_W-1:0]             stamp;
+    logic [TIME_W-1:0]              time_stamp;
+    logic signed [CFD_OFFSET_W-1:0] cfd_offset;
+    logic [SAMPLE_W-1:0]            baseline;
+    logic [SEQ_W-1:0]               seq;
   } record_t;
 
   localparam int unsigned RECORD_W = $bits(record_t);
@@ -409,6 +410,7 @@ module cm_tree
           channel: arb_tree_issue_i.pulse.channel,
           stamp: arb_tree_issue_i.pulse.stamp,
           time_stamp: arb_tree_issue_i.pulse.time_stamp,
+          cfd_offset: arb_tree_issue_i.pulse.cfd_offset,
           baseline: arb_tree_issue_i.pulse.baseline,
           seq: arb_tree_issue_i.pulse.seq
       };
@@ -561,6 +563,7 @@ module cm_tree
               features: sum_context_q.features,
               stamp: record.stamp,
               time_stamp: record.time_stamp,
+              cfd_offset: record.cfd_offset,
               baseline: record.baseline,
               seq: record.seq
           }

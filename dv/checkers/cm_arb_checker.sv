@@ -132,6 +132,37 @@ module cm_arb_checker
   end
 
   // ==========================================================================
+  // Held pulses
+  // ==========================================================================
+  // Every field of a held pulse, the crossing offset among them, is issued as
+  // it was loaded. The channel comes from the grant.
+  pulse_t [NUM_CHAN-1:0] held_pulse_q;
+  pulse_t                granted_pulse;
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      if (slot_load[ch]) begin
+        held_pulse_q[ch] <= feat_arb_record_i[ch/2].pulse;
+      end
+    end
+  end
+
+  always_comb begin
+    granted_pulse = '0;
+    for (int ch = 0; ch < NUM_CHAN; ch++) begin
+      if (slot_grant[ch]) begin
+        granted_pulse         = held_pulse_q[ch];
+        granted_pulse.channel = CHANNEL_W'(ch);
+      end
+    end
+  end
+
+  assert_issue_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant |=> arb_tree_issue_o.pulse == $past(
+      granted_pulse
+  ));
+
+  // ==========================================================================
   // Grants
   // ==========================================================================
   assert_one_grant :

@@ -14,6 +14,7 @@ module cm_feat_checker
     input trigger_t                          front_feat_trigger_i,
     input gate_end_t                         front_feat_gate_end_i,
     input readback_t                         wbuf_feat_readback_i,
+    input channel_cfg_t    [       1:0]      regs_feat_channel_i,
     input cfd_request_t                      feat_time_cfd_o,
     input cfd_result_t                       time_feat_cfd_i,
     input feature_record_t                   feat_arb_record_o,
@@ -136,18 +137,30 @@ module cm_feat_checker
   end
 
   // ==========================================================================
-  // Stamps and sequence numbers
+  // Stamps, sequence numbers and crossing offsets
   // ==========================================================================
-  // The record rebuilds both, so a shadow queue of each channel keeps the
-  // trigger's own values in trigger order
+  // The record rebuilds the stamp and the sequence number, so a shadow queue
+  // of each channel keeps the trigger's own values in trigger order. The
+  // trigger's timestamp TS(n_t) is kept beside them for the offset checks.
   localparam int unsigned SHADOW_DEPTH = 16;
 
   logic [1:0] record_here;
+  int         record_offset;
+  logic       record_early;
+
+  assign record_offset = int'($signed(feat_arb_record_o.pulse.cfd_offset));
+  assign record_early  = feat_arb_record_o.pulse.features[FEAT_FLAGS][FLAG_CFD_EARLY];
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_shadow
     logic [SHADOW_DEPTH-1:0][STAMP_W-1:0] stamp_q;
     logic [SHADOW_DEPTH-1:0][  SEQ_W-1:0] seq_q;
+    logic [SHADOW_DEPTH-1:0][   TS_W-1:0] ts_q;
     logic [             4:0]              count_q;
+    int                                   pre;
+    int                                   peak_window;
+
+    assign pre = int'(regs_feat_channel_i[ch].pre_trigger);
+    assign peak_window = int'(regs_feat_channel_i[ch].peak_window);
 
     assign record_here[ch] = feat_arb_record_o.valid && feat_arb_record_o.pulse.channel[0] == ch[0];
 
@@ -159,11 +172,13 @@ module cm_feat_checker
           for (int unsigned entry = 0; entry < SHADOW_DEPTH - 1; entry++) begin
             stamp_q[entry] <= stamp_q[entry+1];
             seq_q[entry]   <= seq_q[entry+1];
+            ts_q[entry]    <= ts_q[entry+1];
           end
         end
         if (push_i[ch]) begin
           stamp_q[count_q-5'(record_here[ch])] <= front_feat_trigger_i.stamp;
           seq_q[count_q-5'(record_here[ch])]   <= front_feat_trigger_i.seq;
+          ts_q[count_q-5'(record_here[ch])]    <= front_feat_trigger_i.timestamp;
         end
         count_q <= count_q + 5'(push_i[ch]) - 5'(record_here[ch]);
       end
@@ -183,6 +198,34 @@ module cm_feat_checker
     assert_record_seq :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       record_here[ch] |-> feat_arb_record_o.pulse.seq == seq_q[0]);
+
+    // The time base is TS(n_t) + 2 o, modulo 2^48
+    assert_record_offset_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_here[ch] |->
+        feat_arb_record_o.pulse.time_stamp[TIME_W-1:FRAC_W] == ts_q[0] + TS_W'(2 * record_offset))
+    else
+      $error(
+          "record time base %0d, trigger timestamp %0d, offset %0d",
+          feat_arb_record_o.pulse.time_stamp[TIME_W-1:FRAC_W],
+          ts_q[0],
+          record_offset
+      );
+
+    // A crossing lies in the rise window, so o runs from -PRE to
+    // PEAK_WINDOW - 2, and an early crossing has o = -PRE
+    assert_record_offset_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_here[ch] |-> record_offset >= -pre &&
+        (record_early ? record_offset == -pre : record_offset <= peak_window - 2))
+    else
+      $error(
+          "record offset %0d, PRE %0d, PEAK_WINDOW %0d, early %0b",
+          record_offset,
+          pre,
+          peak_window,
+          record_early
+      );
 
     // The record numbers follow each other within the pulses of a channel
     assert_seq_consecutive :
@@ -246,6 +289,7 @@ bind cm_feat cm_feat_checker #(
     .front_feat_trigger_i(front_feat_trigger_i),
     .front_feat_gate_end_i(front_feat_gate_end_i),
     .wbuf_feat_readback_i(wbuf_feat_readback_i),
+    .regs_feat_channel_i(regs_feat_channel_i),
     .feat_time_cfd_o(feat_time_cfd_o),
     .time_feat_cfd_i(time_feat_cfd_i),
     .feat_arb_record_o(feat_arb_record_o),

@@ -17,6 +17,7 @@ module cm_tree_checker
     input logic         [        SEQ_W-1:0]                    issue_seq,
     input logic         [      STAMP_W-1:0]                    issue_stamp,
     input logic         [       TIME_W-1:0]                    issue_time,
+    input logic         [ CFD_OFFSET_W-1:0]                    issue_cfd_offset,
     input logic         [     SAMPLE_W-1:0]                    issue_baseline,
     input logic         [       TREE_W-1:0]                    issue_tree,
     input base_scores_t [    NUM_BANKS-1:0]                    base_score,
@@ -39,6 +40,7 @@ module cm_tree_checker
     input logic         [        SEQ_W-1:0]                    decision_seq,
     input logic         [      STAMP_W-1:0]                    decision_stamp,
     input logic         [       TIME_W-1:0]                    decision_time,
+    input logic         [ CFD_OFFSET_W-1:0]                    decision_cfd_offset,
     input logic         [     SAMPLE_W-1:0]                    decision_baseline,
     input class_e                                              decision_class,
     input logic         [MODEL_CLASS_W-1:0]                    decision_model_class,
@@ -48,12 +50,13 @@ module cm_tree_checker
 );
 
   typedef struct packed {
-    logic                 bank;
-    logic [CHANNEL_W-1:0] channel;
-    logic [SEQ_W-1:0]     seq;
-    logic [STAMP_W-1:0]   stamp;
-    logic [TIME_W-1:0]    time_stamp;
-    logic [SAMPLE_W-1:0]  baseline;
+    logic                    bank;
+    logic [CHANNEL_W-1:0]    channel;
+    logic [SEQ_W-1:0]        seq;
+    logic [STAMP_W-1:0]      stamp;
+    logic [TIME_W-1:0]       time_stamp;
+    logic [CFD_OFFSET_W-1:0] cfd_offset;
+    logic [SAMPLE_W-1:0]     baseline;
   } tag_t;
 
   // ==========================================================================
@@ -70,6 +73,7 @@ module cm_tree_checker
           seq: issue_seq,
           stamp: issue_stamp,
           time_stamp: issue_time,
+          cfd_offset: issue_cfd_offset,
           baseline: issue_baseline
       };
   assign decision_tag = '{
@@ -78,6 +82,7 @@ module cm_tree_checker
           seq: decision_seq,
           stamp: decision_stamp,
           time_stamp: decision_time,
+          cfd_offset: decision_cfd_offset,
           baseline: decision_baseline
       };
 
@@ -318,6 +323,7 @@ bind cm_tree cm_tree_checker #(
     .issue_seq           (arb_tree_issue_i.pulse.seq),
     .issue_stamp         (arb_tree_issue_i.pulse.stamp),
     .issue_time          (arb_tree_issue_i.pulse.time_stamp),
+    .issue_cfd_offset    (arb_tree_issue_i.pulse.cfd_offset),
     .issue_baseline      (arb_tree_issue_i.pulse.baseline),
     .issue_tree          (arb_tree_issue_i.tree),
     .base_score          (regs_tree_global_i.base_score),
@@ -340,6 +346,7 @@ bind cm_tree cm_tree_checker #(
     .decision_seq        (tree_all_decision_o.pulse.seq),
     .decision_stamp      (tree_all_decision_o.pulse.stamp),
     .decision_time       (tree_all_decision_o.pulse.time_stamp),
+    .decision_cfd_offset (tree_all_decision_o.pulse.cfd_offset),
     .decision_baseline   (tree_all_decision_o.pulse.baseline),
     .decision_class      (tree_all_decision_o.class_id),
     .decision_model_class(tree_all_decision_o.model_class),

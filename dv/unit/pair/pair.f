@@ -23,6 +23,7 @@ dv/checkers/cm_feat_checker.sv
 dv/unit/pair/tb_cm_pair.sv
 dv/model/cm_model.c
 dv/model/cm_model_msr.c
+dv/model/cm_model_tof.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/gen/cm_pulsegen.c

@@ -401,7 +401,10 @@ module tb_cm_pair;
   endfunction
 
   task automatic compare_record(input seen_t seen, input seen_t expected);
-    string where;
+    string               where;
+    logic  [STAMP_W-1:0] offset_bits;
+    int                  twice_offset;
+    int                  seen_offset;
     where = $sformatf(
         "channel %0d seq %0d held at %0d",
         expected.pulse.channel,
@@ -424,6 +427,18 @@ module tb_cm_pair;
           ));
     check(seen.pulse.baseline == expected.pulse.baseline, $sformatf(
           "%s: baseline %0d, expected %0d", where, seen.pulse.baseline, expected.pulse.baseline));
+
+    // The timestamp is never loaded here, so TS(n_t) = n_t, whose low bits
+    // are the stamp, and the model's time base TS(n_t) + 2 o gives o
+    offset_bits  = expected.pulse.time_stamp[FRAC_W+:STAMP_W] - expected.pulse.stamp;
+    twice_offset = int'($signed(offset_bits));
+    seen_offset  = int'($signed(seen.pulse.cfd_offset));
+    check(
+        twice_offset % 2 == 0 && twice_offset / 2 >= -int'(PRE_MAX) &&
+          twice_offset / 2 <= int'(PEAK_WIN_MAX) - 2,
+        $sformatf("%s: model time base less trigger edge is %0d", where, twice_offset));
+    check(seen_offset == twice_offset / 2, $sformatf(
+          "%s: crossing offset %0d, expected %0d", where, seen_offset, twice_offset / 2));
     for (int f = 0; f < NUM_FEATURES; f++) begin
       check(seen.pulse.features[f] == expected.pulse.features[f], $sformatf(
             "%s: feature %0d is %0d, expected %0d",
@@ -750,6 +765,11 @@ module tb_cm_pair;
           settings[ch].dead_time = 80;
         end
       end
+      "adjacent": begin
+        settings[0].pre          = 2;
+        settings[1].pre          = 1;
+        settings[1].cfd_fraction = 1;
+      end
       "step", "step_hold": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           settings[ch].threshold        = 50;
@@ -826,6 +846,10 @@ module tb_cm_pair;
       "pileup": pulse_pairs(16, 28, 44);
       "dead_end": pulse_pairs(16, int'(dead_time[0]) - 7, int'(dead_time[0]) - 1);
       "long255": pulse_pairs(10, int'(dead_time[0]) - 1, int'(dead_time[0]) + 2);
+      // The second gate follows the first, and its crossing is found before
+      // the first record is presented. Channel 1 has one pre-trigger sample
+      // and a CFD level of P / 256, so some of its crossings are early.
+      "adjacent": pulse_pairs(16, int'(dead_time[0]) + 1, int'(dead_time[0]) + 3);
       "saturated": single_pulses(16, 8000, 16000);
       "undershoot": single_pulses(16, 3000, 12000);
       "wander": random_spacing(30, 200, 3000);
@@ -909,6 +933,9 @@ module tb_cm_pair;
     case (test_name)
       "pileup": check(flag_seen[FLAG_PILEUP] > 0 && lost_total > 0, "no pile-up record or no loss");
       "dead_end": check(lost_total > 0, "no loss at the end of the dead time");
+      "adjacent":
+      check(lost_total == 0 && flag_seen[FLAG_CFD_EARLY] > 0,
+            "a pulse after the dead time was lost, or no crossing was early");
       "long255":
       check(model_counts[0][0] > 20 && model_counts[1][0] > 20,
             "second pulses did not trigger after the dead time");

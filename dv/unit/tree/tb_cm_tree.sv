@@ -484,6 +484,7 @@ module tb_cm_tree;
     endcase
     pulse.stamp      = STAMP_W'($urandom());
     pulse.time_stamp = TIME_W'({$urandom(), $urandom()});
+    pulse.cfd_offset = CFD_OFFSET_W'(int'($urandom_range(30)) - 16);
     pulse.baseline   = SAMPLE_W'($urandom());
     pulse.seq        = SEQ_W'($urandom());
     return pulse;
