@@ -5,25 +5,38 @@
 module cm_rel_checker
   import cm_pkg::*;
 #(
-    parameter int unsigned NUM_CHAN = NUM_CHANNELS
+    parameter int unsigned NUM_CHAN     = NUM_CHANNELS,
+    parameter int unsigned STORE_DEPTH  = NUM_CHAN * REL_QUEUE_DEPTH,
+    parameter int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH),
+    parameter int unsigned REFILL_BOUND = NUM_CHAN
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic [ STAMP_W-1:0]              time_rel_cycle_i,
-    input logic [NUM_CHAN-1:0]              queue_push,
-    input logic [NUM_CHAN-1:0]              queue_ready,
-    input logic [NUM_CHAN-1:0]              queue_pop,
-    input logic [NUM_CHAN-1:0]              queue_head_valid,
-    input logic [NUM_CHAN-1:0][STAMP_W+1:0] queue_head,
-    input logic [ STAMP_W-1:0]              release_time,
-    input logic [NUM_CHAN-1:0]              rel_out_neutron_o,
-    input logic [NUM_CHAN-1:0]              rel_out_gamma_o,
-    input logic [NUM_CHAN-1:0]              rel_out_pileup_o,
-    input logic [NUM_CHAN-1:0]              rel_out_saturated_o,
-    input logic                             rel_regs_late_o
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic [     STAMP_W-1:0]              time_rel_cycle_i,
+    input logic [    NUM_CHAN-1:0]              queue_push,
+    input logic [    NUM_CHAN-1:0]              queue_ready,
+    input logic [    NUM_CHAN-1:0]              queue_pop,
+    input logic [    NUM_CHAN-1:0]              queue_head_valid,
+    input logic [    NUM_CHAN-1:0][STAMP_W+1:0] queue_head,
+    input logic [     STAMP_W-1:0]              release_time,
+    input logic [    NUM_CHAN-1:0]              rel_out_neutron_o,
+    input logic [    NUM_CHAN-1:0]              rel_out_gamma_o,
+    input logic [    NUM_CHAN-1:0]              rel_out_pileup_o,
+    input logic [    NUM_CHAN-1:0]              rel_out_saturated_o,
+    input logic                                 rel_regs_late_o,
+    input logic [    NUM_CHAN-1:0]              push_second,
+    input logic [    NUM_CHAN-1:0]              refill_request,
+    input logic [    NUM_CHAN-1:0]              refill_wait_q,
+    input logic [    NUM_CHAN-1:0]              refill_write,
+    input logic                                 ram_read,
+    input logic [STORE_ADDR_W-1:0]              ram_raddr,
+    input logic                                 ram_write,
+    input logic [STORE_ADDR_W-1:0]              ram_waddr
 );
 
   localparam logic [STAMP_W-1:0] HALF = STAMP_W'(1 << (STAMP_W - 1));
+  localparam int unsigned AGE_W = $clog2(REFILL_BOUND + 2);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(REFILL_BOUND + 1);
 
   // ==========================================================================
   // Reset
@@ -105,10 +118,71 @@ module cm_rel_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) |strobes |-> pop_q);
   end
 
+  // ==========================================================================
+  // Fine field store
+  // ==========================================================================
+  // A refill is outstanding from its pop until the edge that writes the
+  // second field, and its age counts the edges since the pop
+  logic [NUM_CHAN-1:0] refill_outstanding;
+
+  assign refill_outstanding = refill_wait_q | refill_write;
+
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_refill
+    logic [AGE_W-1:0] age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q <= '0;
+      end else if (refill_request[ch]) begin
+        age_q <= AGE_W'(1);
+      end else if (refill_outstanding[ch] && age_q != AGE_LIMIT) begin
+        age_q <= age_q + AGE_W'(1);
+      end
+    end
+
+    assert_pop_has_field :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_pop[ch] |-> !refill_outstanding[ch]);
+
+    assert_refill_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refill_outstanding[ch] |-> age_q != '0 && age_q <= AGE_W'(REFILL_BOUND));
+
+    assert_second_one_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(refill_write[ch] && push_second[ch]));
+  end
+
+  // The two ports never meet on one address, so the read-during-write
+  // behaviour of the macro is never relied on
+  assert_ram_ports_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_read && ram_write |-> ram_raddr != ram_waddr);
+
+  // Every word is written once before its one refill read
+  logic [STORE_DEPTH-1:0] word_unread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_unread_q <= '0;
+    end else begin
+      if (ram_read) word_unread_q[ram_raddr] <= 1'b0;
+      if (ram_write) word_unread_q[ram_waddr] <= 1'b1;
+    end
+  end
+
+  assert_refill_reads_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read |-> word_unread_q[ram_raddr]);
+
+  assert_push_keeps_unread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_write |-> !word_unread_q[ram_waddr]);
+
 endmodule
 
 bind cm_rel cm_rel_checker #(
-    .NUM_CHAN(NUM_CHAN)
+    .NUM_CHAN    (NUM_CHAN),
+    .STORE_DEPTH (STORE_DEPTH),
+    .STORE_ADDR_W(STORE_ADDR_W),
+    .REFILL_BOUND(REFILL_BOUND)
 ) u_cm_rel_checker (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -123,5 +197,13 @@ bind cm_rel cm_rel_checker #(
     .rel_out_gamma_o    (rel_out_gamma_o),
     .rel_out_pileup_o   (rel_out_pileup_o),
     .rel_out_saturated_o(rel_out_saturated_o),
-    .rel_regs_late_o    (rel_regs_late_o)
+    .rel_regs_late_o    (rel_regs_late_o),
+    .push_second        (push_second),
+    .refill_request     (refill_request),
+    .refill_wait_q      (refill_wait_q),
+    .refill_write       (refill_write),
+    .ram_read           (found_any),
+    .ram_raddr          (refill_raddr),
+    .ram_write          (ram_write),
+    .ram_waddr          (ram_waddr)
 );

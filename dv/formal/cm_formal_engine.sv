@@ -244,8 +244,9 @@ module cm_formal_engine
   // ==========================================================================
   // Release
   // ==========================================================================
-  logic rel_regs_late;
-  logic rel_regs_busy;
+  logic                             rel_regs_late;
+  logic                             rel_regs_busy;
+  logic [NUM_CHAN-1:0][FINE_W-1:0] rel_tof_fine;
 
   cm_rel #(
       .NUM_CHAN(NUM_CHAN)
@@ -259,9 +260,14 @@ module cm_formal_engine
       .rel_out_gamma_o    (rel_out_gamma_o),
       .rel_out_pileup_o   (rel_out_pileup_o),
       .rel_out_saturated_o(rel_out_saturated_o),
+      .rel_tof_fine_o     (rel_tof_fine),
       .rel_regs_late_o    (rel_regs_late),
       .rel_regs_busy_o    (rel_regs_busy)
   );
+
+  // The fine fields have a proof of their own
+  logic unused_fine;
+  assign unused_fine = ^rel_tof_fine;
 
   // ==========================================================================
   // Properties

@@ -4,6 +4,7 @@
 
 rtl/cm_pkg.sv
 rtl/lib/cm_fifo.sv
+rtl/sim/cm_ram_1r1w.sv
 rtl/cm_arb.sv
 rtl/cm_rel.sv
 dv/checkers/cm_fifo_checker.sv

@@ -3,9 +3,10 @@
 // ============================================================================
 
 module cm_ram_1r1w #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 64,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned DEPTH       = 64,
+    parameter int unsigned WIDTH       = 64,
+    parameter int unsigned ADDR_W      = $clog2(DEPTH),
+    parameter bit          FORCE_MACRO = 1'b0
 ) (
     input  logic              clk_i,
     input  logic              read_i,
@@ -78,7 +79,11 @@ module cm_ram_1r1w #(
   localparam int unsigned COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned WIDE_W = COLUMNS * MACRO_W;
   localparam int unsigned MACRO_BITS = BANKS * COLUMNS * MACRO_D * MACRO_W;
-  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS && 2 * DEPTH * WIDTH < MACRO_BITS;
+
+  // An array of up to FLOP_MAX_BITS that would fill under half of its macros
+  // is built in flops, unless the instance forces the macros
+  localparam bit USE_FLOPS = !FORCE_MACRO && DEPTH * WIDTH <= FLOP_MAX_BITS &&
+      2 * DEPTH * WIDTH < MACRO_BITS;
 
   // ==========================================================================
   // Shape checks

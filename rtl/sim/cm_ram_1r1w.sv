@@ -3,9 +3,13 @@
 // ============================================================================
 
 module cm_ram_1r1w #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned WIDTH  = 64,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned DEPTH       = 64,
+    parameter int unsigned WIDTH       = 64,
+    parameter int unsigned ADDR_W      = $clog2(DEPTH),
+    // Steers only the macro build
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit          FORCE_MACRO = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              clk_i,
     input  logic              read_i,
