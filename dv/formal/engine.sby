@@ -43,20 +43,20 @@ msr: abc pdr
 msr_fixed: smtbmc bitwuzla
 
 [script]
-arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-swap: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-release_t1: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-release_t2: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=2 -D FIXED_TREES_1=1 -D FIXED_LATENCY=43 -D CYCLE_START=8156 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-release_t3: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=3 -D FIXED_TREES_1=1 -D FIXED_LATENCY=48 -D CYCLE_START=8150 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-cover_arb: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D LATENCY_SLACK=0 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-cover_release: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-cover_queue: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D COVER_FOCUS -D FIXED_TREES=2 -D FIXED_TREES_1=2 -D FIXED_LATENCY=43 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
-msr: read_slang -D FORMAL --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+swap: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+release_t1: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+release_t2: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=2 -D FIXED_TREES_1=1 -D FIXED_LATENCY=43 -D CYCLE_START=8156 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+release_t3: read_slang -D FORMAL -D SKIP_SWAP -D FIXED_TREES=3 -D FIXED_TREES_1=1 -D FIXED_LATENCY=48 -D CYCLE_START=8150 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+cover_arb: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D LATENCY_SLACK=0 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+cover_release: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D FIXED_TREES=1 -D FIXED_TREES_1=1 -D FIXED_LATENCY=39 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+cover_queue: read_slang -D FORMAL -D SKIP_ARB -D SKIP_RELEASE -D SKIP_SWAP -D COVER_FOCUS -D FIXED_TREES=2 -D FIXED_TREES_1=2 -D FIXED_LATENCY=43 -D CYCLE_START=8160 --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
+msr: read_slang -D FORMAL --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 engine: prep -top cm_formal_engine
-msr_p0: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=1 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
-msr_mid: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=2 -D MSR_GATE=3 -D MSR_DELAY=7 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
-msr_far: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=39 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
-msr_wide: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=4 -D MSR_GATE=12 -D MSR_DELAY=28 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_msr_bins.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_p0: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=1 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_mid: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=2 -D MSR_GATE=3 -D MSR_DELAY=7 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_far: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=39 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+msr_wide: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=4 -D MSR_GATE=12 -D MSR_DELAY=28 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 msr: prep -top cm_formal_msr
 msr_fixed: prep -top cm_formal_msr
 cover_arb: chformal -cover -remove */u_checker.g_cover[*].cp_release */u_checker.cp_same_edge */u_checker.cp_watch_* */u_checker.cp_queue_two */u_checker.cp_wrap
@@ -76,7 +76,7 @@ rtl/sim/cm_ram_1rw.sv
 rtl/sim/cm_ram_1r1w.sv
 rtl/cm_msr.sv
 rtl/cm_msr_history.sv
-rtl/cm_msr_bins.sv
+rtl/cm_bin_array.sv
 rtl/cm_msr_totals.sv
 dv/checkers/cm_msr_checker.sv
 dv/formal/cm_formal_msr.sv
