@@ -58,6 +58,13 @@ ifeq ($(DESIGN_NAME),cm_msr)
 export CORE_ASPECT_RATIO = 3
 endif
 
+# The eight bin RAMs of the time-of-flight unit carry some 220 pins each on
+# one edge, and where the macro placer left a pin edge beside a power strap
+# the router could not reach the pins, so they are placed by hand
+ifeq ($(DESIGN_NAME),cm_tof)
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))cm_tof_macros.tcl
+endif
+
 # Sample capture has 4,411 port bits around 450 um2 of cells, so its die is
 # sized for the pins
 ifeq ($(DESIGN_NAME),cm_adc)
