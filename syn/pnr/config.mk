@@ -65,6 +65,11 @@ ifeq ($(DESIGN_NAME),cm_tof)
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))cm_tof_macros.tcl
 endif
 
+# The same holds for the staging buffer of the record fabric
+ifeq ($(DESIGN_NAME),cm_fab)
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))cm_fab_macros.tcl
+endif
+
 # Sample capture has 4,411 port bits around 450 um2 of cells, so its die is
 # sized for the pins
 ifeq ($(DESIGN_NAME),cm_adc)
