@@ -1,5 +1,5 @@
 // ============================================================================
-// cm_regs.sv : APB4 register block, counters and interrupts
+// cm_regs.sv : APB4 register block, address decode and access rules
 // ============================================================================
 
 module cm_regs
@@ -42,11 +42,18 @@ module cm_regs
     input  logic          [APB_DATA_W-1:0] tree_regs_model_rdata_i,
     output msr_read_t                      regs_msr_read_o,
     input  msr_rdata_t                     msr_regs_rdata_i,
+    output tof_read_t                      regs_tof_read_o,
+    input  tof_rdata_t                     tof_regs_rdata_i,
 
     // Multiplicity analyzer
     output msr_cfg_t     regs_msr_cfg_o,
     output msr_command_t regs_msr_command_o,
     input  msr_status_t  msr_regs_status_i,
+
+    // Time of flight
+    output tof_cfg_t     regs_tof_cfg_o,
+    output tof_command_t regs_tof_command_o,
+    input  tof_status_t  tof_regs_status_i,
 
     // Status and event pulses
     input logic          [     TS_W-1:0] time_regs_ts_i,
@@ -78,67 +85,9 @@ module cm_regs
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_5344;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0004_0000;
-  localparam int unsigned IRQ_W = 15;
   localparam int unsigned LMIN_W = LATENCY_W + 1;
   localparam int unsigned NUM_RINGS = 2;
-
-  typedef enum logic [5:0] {
-    G_ID             = 6'd0,
-    G_VERSION        = 6'd1,
-    G_CTRL           = 6'd2,
-    G_STATUS         = 6'd3,
-    G_LATENCY        = 6'd4,
-    G_LATENCY_MIN    = 6'd5,
-    G_MODEL          = 6'd6,
-    G_BASE_SCORE     = 6'd7,
-    G_SYNC_LO        = 6'd8,
-    G_SYNC_HI        = 6'd9,
-    G_TS_LO          = 6'd10,
-    G_TS_HI          = 6'd11,
-    G_IRQ_STATUS     = 6'd12,
-    G_IRQ_ENABLE     = 6'd13,
-    G_ENGINE_BUSY    = 6'd14,
-    G_ENGINE_CYCLES  = 6'd15,
-    G_WAIT_MAX       = 6'd16,
-    G_LATE_COUNT     = 6'd17,
-    G_FAB_DROP_EVENT = 6'd18,
-    G_FAB_DROP_WAVE  = 6'd19,
-    G_FAB_DROP_HIST  = 6'd20,
-    G_HIST_CTRL      = 6'd21,
-    G_HIST_SCORE     = 6'd22,
-    G_HIST_ENERGY    = 6'd23,
-    G_HIST_DROPS     = 6'd24,
-    G_TREE_MAX       = 6'd25,
-    G_BANK_SEL       = 6'd26,
-    G_SWAP_CTRL      = 6'd27,
-    G_SWAP_LO        = 6'd28,
-    G_SWAP_HI        = 6'd29,
-    G_BANK_STATUS    = 6'd30,
-    G_CLASSES        = 6'd31,
-    G_BASE_SCORE_1   = 6'd32,
-    G_BASE_SCORE_2   = 6'd33,
-    G_BASE_SCORE_3   = 6'd34
-  } global_reg_e;
-
-  typedef enum int unsigned {
-    IRQ_CFG_ERROR       = 0,
-    IRQ_OVERRUN         = 1,
-    IRQ_UNDERRUN        = 2,
-    IRQ_LATE            = 3,
-    IRQ_EVENT_WATERMARK = 4,
-    IRQ_EVENT_ERROR     = 5,
-    IRQ_EVENT_DROP      = 6,
-    IRQ_WAVE_WATERMARK  = 7,
-    IRQ_WAVE_ERROR      = 8,
-    IRQ_WAVE_DROP       = 9,
-    IRQ_FAB_DROP        = 10,
-    IRQ_HIST_DROP       = 11,
-    IRQ_LOSS            = 12,
-    IRQ_BANK_DRAINED    = 13,
-    IRQ_MSR_DONE        = 14
-  } irq_bit_e;
+  localparam logic [5:0] GLOBAL_LAST = 6'd34;
 
   // ==========================================================================
   // Transfer sequencer
@@ -159,6 +108,7 @@ module cm_regs
   logic                  check_model;
   logic                  check_hist;
   logic                  check_msr;
+  logic                  check_tof;
   logic                  bank_select;
 
   cm_regs_apb u_apb (
@@ -189,6 +139,7 @@ module cm_regs
       .check_model_i          (check_model),
       .check_hist_i           (check_hist),
       .check_msr_i            (check_msr),
+      .check_tof_i            (check_tof),
       .model_bank_i           (bank_select),
       .regs_tree_model_o      (regs_tree_model_o),
       .tree_regs_model_ready_i(tree_regs_model_ready_i),
@@ -196,7 +147,9 @@ module cm_regs
       .regs_hist_read_o       (regs_hist_read_o),
       .hist_regs_rdata_i      (hist_regs_rdata_i),
       .regs_msr_read_o        (regs_msr_read_o),
-      .msr_regs_rdata_i       (msr_regs_rdata_i)
+      .msr_regs_rdata_i       (msr_regs_rdata_i),
+      .regs_tof_read_o        (regs_tof_read_o),
+      .tof_regs_rdata_i       (tof_regs_rdata_i)
   );
 
   // APB protection is accepted and ignored
@@ -206,28 +159,31 @@ module cm_regs
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic                        aligned;
-  logic                        in_global;
-  logic                        in_ring;
-  logic                        in_channel;
-  logic                        in_hist;
-  logic                        in_model;
-  logic                        in_msr;
-  logic                        in_window;
-  logic                        global_mapped;
-  logic                        ring_mapped;
-  logic                        model_mapped;
-  logic                        msr_hit;
-  logic                        msr_mapped;
-  logic                        window_mapped;
-  logic                        window_high;
-  logic                        mapped;
-  global_reg_e                 global_reg;
-  logic                        ring_select;
-  logic        [          2:0] ring_offset;
-  logic        [CHANNEL_W-1:0] channel_select;
-  logic        [          3:0] channel_offset;
-  logic        [          6:0] model_word;
+  logic                 aligned;
+  logic                 in_global;
+  logic                 in_ring;
+  logic                 in_channel;
+  logic                 in_hist;
+  logic                 in_model;
+  logic                 in_msr;
+  logic                 in_window;
+  logic                 in_tof;
+  logic                 in_tof_window;
+  logic                 global_mapped;
+  logic                 ring_mapped;
+  logic                 model_mapped;
+  logic                 msr_hit;
+  logic                 msr_mapped;
+  logic                 window_mapped;
+  logic                 tof_hit;
+  logic                 tof_mapped;
+  logic                 window_high;
+  logic                 mapped;
+  logic                 ring_select;
+  logic [          2:0] ring_offset;
+  logic [CHANNEL_W-1:0] channel_select;
+  logic [          3:0] channel_offset;
+  logic [          6:0] model_word;
 
   assign aligned = (request_addr[1:0] == 2'b00);
   assign in_global = (request_addr[15:8] == 8'h00);
@@ -237,8 +193,9 @@ module cm_regs
   assign in_model = request_addr[15];
   assign in_msr = (request_addr[15:8] == 8'h02);
   assign in_window = (request_addr[15:11] == 5'b00001);
+  assign in_tof = (request_addr[15:8] == 8'h03);
+  assign in_tof_window = (request_addr[15:12] == 4'h1);
 
-  assign global_reg = global_reg_e'(request_addr[7:2]);
   assign ring_select = request_addr[6];
   assign ring_offset = request_addr[4:2];
   assign channel_select = request_addr[9:6];
@@ -246,92 +203,102 @@ module cm_regs
   assign model_word = request_addr[8:2];
   assign window_high = request_addr[2];
 
-  assign global_mapped = in_global && (request_addr[7:2] <= 6'(G_BASE_SCORE_3));
+  assign global_mapped = in_global && (request_addr[7:2] <= GLOBAL_LAST);
   assign ring_mapped = in_ring && !request_addr[5];
   assign model_mapped   = in_model && ((model_word < 7'd63) ||
                                        ((model_word >= 7'd64) && (model_word < 7'd96)));
   assign msr_mapped = in_msr && msr_hit;
   assign window_mapped = in_window && (request_addr[3+:MSR_RESULT_W] < MSR_RESULT_W'(MSR_RESULTS));
+  assign tof_mapped = in_tof && tof_hit;
   assign mapped         = aligned && (global_mapped || ring_mapped || in_channel || in_hist ||
-                                      model_mapped || msr_mapped || window_mapped);
+                                      model_mapped || msr_mapped || window_mapped || tof_mapped ||
+                                      in_tof_window);
 
   // ==========================================================================
   // Merged write word
   // ==========================================================================
   logic [APB_DATA_W-1:0] merged;
-  logic [     IRQ_W-1:0] set_bits;
+  logic [APB_DATA_W-1:0] set_bits;
 
   assign merged   = (request_wdata & request_mask) | (current & ~request_mask);
-  assign set_bits = request_wdata[IRQ_W-1:0] & request_mask[IRQ_W-1:0];
+  assign set_bits = request_wdata & request_mask;
 
   // ==========================================================================
-  // Global registers
+  // Global registers, status and interrupts
   // ==========================================================================
-  logic                      global_commit;
-  logic                      run_q;
-  logic      [LATENCY_W-1:0] latency_q;
-  logic      [     TS_W-1:0] sync_value_q;
-  logic      [    TS_W-33:0] ts_high_q;
-  logic      [    IRQ_W-1:0] irq_status_q;
-  logic      [    IRQ_W-1:0] irq_enable_q;
-  hist_cfg_t                 hist_cfg_q;
-  logic                      hist_bank_q;
-  logic                      hist_clear_q;
-  logic                      idle_q;
-  logic                      calc_busy;
-  logic      [   LMIN_W-1:0] latency_min;
+  logic                  global_commit;
+  logic                  global_decode;
+  logic                  global_hit;
+  logic [APB_DATA_W-1:0] global_rdata;
+  logic                  global_read_only;
+  logic                  global_idle_only;
+  logic                  global_range_error;
+  logic                  global_hold;
+  logic                  latency_write;
+  logic                  run_start;
+  logic                  datapath_busy;
+  logic                  run;
+  logic [ LATENCY_W-1:0] latency;
+  logic [      TS_W-1:0] sync_value;
+  logic                  idle;
+  logic                  calc_busy;
+  logic [    LMIN_W-1:0] latency_min;
+  logic                  gates_ok;
+  logic                  bank_drained;
+  logic                  msr_done;
 
   assign global_commit = commit && in_global;
+  assign global_decode = decode && in_global;
+  assign datapath_busy = (|front_regs_busy_i) || (|feat_regs_busy_i) || arb_regs_busy_i ||
+                         tree_regs_busy_i || rel_regs_busy_i || fab_regs_busy_i || dma_regs_busy_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q        <= 1'b0;
-      latency_q    <= LATENCY_RESET;
-      sync_value_q <= '0;
-      irq_enable_q <= '0;
-      hist_cfg_q   <= '0;
-      hist_bank_q  <= 1'b0;
-    end else if (global_commit) begin
-      unique case (global_reg)
-        G_CTRL:       run_q <= merged[0];
-        G_LATENCY:    latency_q <= merged[LATENCY_W-1:0];
-        G_HIST_CTRL:  hist_bank_q <= merged[4];
-        G_SYNC_LO:    sync_value_q[31:0] <= merged;
-        G_SYNC_HI:    sync_value_q[TS_W-1:32] <= merged[TS_W-33:0];
-        G_IRQ_ENABLE: irq_enable_q <= merged[IRQ_W-1:0];
-        G_HIST_SCORE: begin
-          hist_cfg_q.score_offset <= merged[SCORE_W-1:0];
-          hist_cfg_q.score_shift  <= merged[28:24];
-        end
-        G_HIST_ENERGY: begin
-          hist_cfg_q.energy_offset <= merged[FEATURE_W-1:0];
-          hist_cfg_q.energy_shift  <= merged[28:24];
-        end
-        default:      ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_clear_q <= 1'b0;
-    end else begin
-      hist_clear_q <= global_commit && (global_reg == G_HIST_CTRL) && set_bits[0];
-    end
-  end
-
-  // A TS_LO read returns the live low half at the edge that keeps the high half
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ts_high_q <= '0;
-    end else if (decode && in_global && (global_reg == G_TS_LO) && !request_write) begin
-      ts_high_q <= time_regs_ts_i[TS_W-1:32];
-    end
-  end
-
-  assign regs_hist_cfg_o      = hist_cfg_q;
-  assign regs_fab_hist_bank_o = hist_bank_q;
-  assign regs_hist_clear_o    = hist_clear_q;
+  cm_regs_global u_global (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .offset_i        (request_addr[7:2]),
+      .decode_i        (global_decode),
+      .write_i         (request_write),
+      .commit_i        (global_commit),
+      .wdata_i         (merged),
+      .set_i           (set_bits),
+      .hit_o           (global_hit),
+      .rdata_o         (global_rdata),
+      .read_only_o     (global_read_only),
+      .idle_only_o     (global_idle_only),
+      .range_error_o   (global_range_error),
+      .hold_o          (global_hold),
+      .latency_write_o (latency_write),
+      .run_start_o     (run_start),
+      .datapath_busy_i (datapath_busy),
+      .calc_busy_i     (calc_busy),
+      .latency_min_i   (latency_min),
+      .gates_ok_i      (gates_ok),
+      .ts_i            (time_regs_ts_i),
+      .hist_clearing_i (hist_regs_clearing_i),
+      .event_stopped_i (dma_regs_event_status_i.stopped),
+      .wave_stopped_i  (dma_regs_wave_status_i.stopped),
+      .run_o           (run),
+      .latency_o       (latency),
+      .sync_value_o    (sync_value),
+      .idle_o          (idle),
+      .hist_cfg_o      (regs_hist_cfg_o),
+      .hist_bank_o     (regs_fab_hist_bank_o),
+      .hist_clear_o    (regs_hist_clear_o),
+      .cfg_error_i     (cfg_error),
+      .overrun_i       (adc_regs_overrun_i),
+      .underrun_i      (adc_regs_underrun_i),
+      .loss_i          (front_regs_loss_i),
+      .late_i          (rel_regs_late_i),
+      .event_ring_i    (dma_regs_event_event_i),
+      .wave_ring_i     (dma_regs_wave_event_i),
+      .fab_drop_event_i(fab_regs_drop_event_i),
+      .fab_drop_wave_i (fab_regs_drop_wave_i),
+      .fab_drop_hist_i (fab_regs_drop_hist_i),
+      .hist_drop_i     (hist_regs_drop_i),
+      .bank_drained_i  (bank_drained),
+      .msr_done_i      (msr_done),
+      .irq_o           (irq_o)
+  );
 
   // ==========================================================================
   // Model banks
@@ -350,7 +317,6 @@ module cm_regs
   class_map_t   [   NUM_BANKS-1:0]                    class_map;
   logic                                               page_write_ok;
   logic                                               window_read_ok;
-  logic                                               bank_drained;
 
   cm_regs_bank u_bank (
       .clk_i           (clk_i),
@@ -365,8 +331,8 @@ module cm_regs
       .range_error_o   (bank_range_error),
       .refuse_o        (bank_refuse),
       .calc_start_o    (bank_calc_start),
-      .idle_i          (idle_q),
-      .latency_i       (latency_q),
+      .idle_i          (idle),
+      .latency_i       (latency),
       .ts_i            (time_regs_ts_i),
       .cycle_i         (time_regs_cycle_i),
       .select_o        (bank_select),
@@ -382,14 +348,14 @@ module cm_regs
   );
 
   assign regs_all_global_o = '{
-          run: run_q,
+          run: run,
           tree_max: tree_max,
           tree_count: tree_count,
           base_score: base_score,
           class_last: class_last,
           class_map: class_map,
-          latency: latency_q,
-          sync_value: sync_value_q
+          latency: latency,
+          sync_value: sync_value
       };
 
   // ==========================================================================
@@ -421,7 +387,6 @@ module cm_regs
   logic                              msr_read_only;
   logic                              msr_refuse;
   logic [MSR_VALUE_W-APB_DATA_W-1:0] msr_snapshot;
-  logic                              msr_done;
 
   assign msr_commit = commit && in_msr;
 
@@ -441,6 +406,32 @@ module cm_regs
       .cfg_o      (regs_msr_cfg_o),
       .command_o  (regs_msr_command_o),
       .done_o     (msr_done)
+  );
+
+  // ==========================================================================
+  // Time of flight
+  // ==========================================================================
+  logic                  tof_commit;
+  logic [APB_DATA_W-1:0] tof_rdata;
+  logic                  tof_read_only;
+  logic                  tof_refuse;
+
+  assign tof_commit = commit && in_tof;
+
+  cm_regs_tof u_tof (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .offset_i   (request_addr[7:2]),
+      .commit_i   (tof_commit),
+      .wdata_i    (merged),
+      .hit_o      (tof_hit),
+      .rdata_o    (tof_rdata),
+      .read_only_o(tof_read_only),
+      .refuse_o   (tof_refuse),
+      .run_start_i(run_start),
+      .status_i   (tof_regs_status_i),
+      .cfg_o      (regs_tof_cfg_o),
+      .command_o  (regs_tof_command_o)
   );
 
   // ==========================================================================
@@ -491,13 +482,14 @@ module cm_regs
     assign channel_dead_time[c] = regs_all_channel_o[c].dead_time;
   end
 
+  assign gates_ok = &(~channel_enable | gate_ok);
+
   // ==========================================================================
   // Latency and dead-time computation
   // ==========================================================================
   logic calc_start;
 
-  assign calc_start = (|channel_calc_start) || bank_calc_start ||
-                      (global_commit && (global_reg == G_LATENCY));
+  assign calc_start = (|channel_calc_start) || bank_calc_start || latency_write;
 
   cm_regs_calc #(
       .NUM_CHAN(NUM_CHANNELS)
@@ -506,7 +498,7 @@ module cm_regs
       .rst_ni         (rst_ni),
       .start_i        (calc_start),
       .tree_max_i     (tree_max),
-      .latency_i      (latency_q),
+      .latency_i      (latency),
       .enable_i       (channel_enable),
       .long_i         (channel_long),
       .pre_i          (channel_pre),
@@ -560,112 +552,11 @@ module cm_regs
   assign regs_dma_wave_ring_o  = ring_cfg[1];
 
   // ==========================================================================
-  // Idle
-  // ==========================================================================
-  // A clear request still on its way to the histogram counts as a sweep
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= 1'b0;
-    end else begin
-      idle_q <= !run_q && !hist_clear_q && !hist_regs_clearing_i && !(|front_regs_busy_i) &&
-                !(|feat_regs_busy_i) && !arb_regs_busy_i && !tree_regs_busy_i &&
-                !rel_regs_busy_i && !fab_regs_busy_i && !dma_regs_busy_i;
-    end
-  end
-
-  // ==========================================================================
-  // Interrupts
-  // ==========================================================================
-  logic [IRQ_W-1:0] irq_cause;
-  logic [IRQ_W-1:0] irq_clear;
-  logic             irq_q;
-
-  always_comb begin
-    irq_cause = '0;
-    irq_cause[IRQ_CFG_ERROR] = cfg_error;
-    irq_cause[IRQ_OVERRUN] = |adc_regs_overrun_i;
-    irq_cause[IRQ_UNDERRUN] = |adc_regs_underrun_i;
-    irq_cause[IRQ_LATE] = rel_regs_late_i;
-    irq_cause[IRQ_EVENT_WATERMARK] = dma_regs_event_event_i.watermark;
-    irq_cause[IRQ_EVENT_ERROR] = dma_regs_event_event_i.error;
-    irq_cause[IRQ_EVENT_DROP] = dma_regs_event_event_i.drop;
-    irq_cause[IRQ_WAVE_WATERMARK] = dma_regs_wave_event_i.watermark;
-    irq_cause[IRQ_WAVE_ERROR] = dma_regs_wave_event_i.error;
-    irq_cause[IRQ_WAVE_DROP] = dma_regs_wave_event_i.drop;
-    irq_cause[IRQ_FAB_DROP] = fab_regs_drop_event_i || fab_regs_drop_wave_i || fab_regs_drop_hist_i;
-    irq_cause[IRQ_HIST_DROP] = hist_regs_drop_i;
-    irq_cause[IRQ_LOSS] = |front_regs_loss_i;
-    irq_cause[IRQ_BANK_DRAINED] = bank_drained;
-    irq_cause[IRQ_MSR_DONE] = msr_done;
-  end
-
-  assign irq_clear = (global_commit && (global_reg == G_IRQ_STATUS)) ? set_bits[IRQ_W-1:0] : '0;
-
-  // A cause at the clearing edge wins over the clear
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // ==========================================================================
   // Read data
   // ==========================================================================
   logic [APB_DATA_W-1:0] global_word;
-  logic [APB_DATA_W-1:0] status_word;
 
-  always_comb begin
-    status_word    = '0;
-    status_word[0] = idle_q;
-    status_word[1] = run_q;
-    status_word[2] = calc_busy;
-    status_word[4] = dma_regs_event_status_i.stopped;
-    status_word[5] = dma_regs_wave_status_i.stopped;
-    status_word[6] = hist_regs_clearing_i;
-  end
-
-  always_comb begin
-    global_word = '0;
-    unique case (global_reg)
-      G_ID:          global_word = ID_VALUE;
-      G_VERSION:     global_word = VERSION_VALUE;
-      G_CTRL:        global_word[0] = run_q;
-      G_STATUS:      global_word = status_word;
-      G_LATENCY:     global_word[LATENCY_W-1:0] = latency_q;
-      G_LATENCY_MIN: global_word[LMIN_W-1:0] = latency_min;
-      G_SYNC_LO:     global_word = sync_value_q[31:0];
-      G_SYNC_HI:     global_word[TS_W-33:0] = sync_value_q[TS_W-1:32];
-      G_TS_LO:       global_word = time_regs_ts_i[31:0];
-      G_TS_HI:       global_word[TS_W-33:0] = ts_high_q;
-      G_IRQ_STATUS:  global_word[IRQ_W-1:0] = irq_status_q;
-      G_IRQ_ENABLE:  global_word[IRQ_W-1:0] = irq_enable_q;
-      G_HIST_CTRL: begin
-        global_word[0] = hist_clear_q || hist_regs_clearing_i;
-        global_word[4] = hist_bank_q;
-      end
-      G_HIST_SCORE: begin
-        global_word[SCORE_W-1:0] = hist_cfg_q.score_offset;
-        global_word[28:24]       = hist_cfg_q.score_shift;
-      end
-      G_HIST_ENERGY: begin
-        global_word[FEATURE_W-1:0] = hist_cfg_q.energy_offset;
-        global_word[28:24]         = hist_cfg_q.energy_shift;
-      end
-      default:       global_word = counter_hit ? counter_rdata : bank_rdata;
-    endcase
-  end
+  assign global_word = global_hit ? global_rdata : (counter_hit ? counter_rdata : bank_rdata);
 
   always_comb begin
     read_word = '0;
@@ -679,41 +570,17 @@ module cm_regs
       read_word = msr_rdata;
     end else if (in_window && window_high) begin
       read_word = APB_DATA_W'(msr_snapshot);
+    end else if (in_tof) begin
+      read_word = tof_rdata;
     end
   end
 
   // ==========================================================================
   // Write checks
   // ==========================================================================
-  logic global_read_only;
-  logic global_idle_only;
-  logic global_range_error;
-  logic run_request;
-  logic gates_ok;
   logic read_only;
   logic idle_only;
   logic range_error;
-
-  assign run_request = set_bits[0];
-  assign gates_ok    = &(~channel_enable | gate_ok);
-
-  always_comb begin
-    global_read_only   = 1'b0;
-    global_idle_only   = 1'b0;
-    global_range_error = 1'b0;
-    unique case (global_reg)
-      G_ID, G_VERSION, G_STATUS, G_LATENCY_MIN, G_TS_LO, G_TS_HI: global_read_only = 1'b1;
-      G_CTRL: begin
-        global_range_error = run_request &&
-                             (!idle_q || (LMIN_W'(latency_q) < latency_min) || !gates_ok);
-      end
-      G_LATENCY: begin
-        global_idle_only   = 1'b1;
-        global_range_error = LMIN_W'(merged[LATENCY_W-1:0]) < latency_min;
-      end
-      default: ;
-    endcase
-  end
 
   always_comb begin
     read_only   = 1'b0;
@@ -732,7 +599,9 @@ module cm_regs
       range_error = channel_range_error[channel_select];
     end else if (in_msr) begin
       read_only = msr_read_only;
-    end else if (in_hist || in_window) begin
+    end else if (in_tof) begin
+      read_only = tof_read_only;
+    end else if (in_hist || in_window || in_tof_window) begin
       read_only = 1'b1;
     end else if (in_model) begin
       range_error = !request_full;
@@ -747,17 +616,17 @@ module cm_regs
 
   assign page_write = (in_channel && channel_page[channel_select]) || in_model;
   assign refuse = (in_global && bank_hit && bank_refuse) || (page_write && !page_write_ok) ||
-                  (in_msr && msr_refuse);
+                  (in_msr && msr_refuse) || (in_tof && tof_refuse);
   assign window_read_refused = in_model && !request_write && !window_read_ok;
 
   assign check_cfg_error = mapped && request_write && !read_only &&
-                           ((idle_only && !idle_q) || refuse);
+                           ((idle_only && !idle) || refuse);
   assign check_error = !mapped || (request_write && (read_only || range_error)) ||
                        check_cfg_error || window_read_refused;
-  assign check_hold = request_write && in_global && calc_busy &&
-                      ((global_reg == G_CTRL) || (global_reg == G_LATENCY));
+  assign check_hold = in_global && global_hold;
   assign check_model = in_model;
   assign check_hist = in_hist && !request_write;
   assign check_msr = in_window && !request_write && !window_high;
+  assign check_tof = in_tof_window && !request_write;
 
 endmodule

@@ -38,6 +38,7 @@ module cm_regs_apb
     input logic check_model_i,
     input logic check_hist_i,
     input logic check_msr_i,
+    input logic check_tof_i,
 
     // Windows
     input  logic                           model_bank_i,
@@ -47,7 +48,9 @@ module cm_regs_apb
     output hist_read_t                     regs_hist_read_o,
     input  hist_rdata_t                    hist_regs_rdata_i,
     output msr_read_t                      regs_msr_read_o,
-    input  msr_rdata_t                     msr_regs_rdata_i
+    input  msr_rdata_t                     msr_regs_rdata_i,
+    output tof_read_t                      regs_tof_read_o,
+    input  tof_rdata_t                     tof_regs_rdata_i
 );
 
   localparam int unsigned STRB_W = APB_DATA_W / 8;
@@ -63,7 +66,8 @@ module cm_regs_apb
     APB_MODEL,
     APB_HIST,
     APB_MSR,
-    APB_RESPOND
+    APB_RESPOND,
+    APB_TOF
   } apb_state_e;
 
   apb_state_e                  state_q;
@@ -98,6 +102,8 @@ module cm_regs_apb
           state_d = APB_HIST;
         end else if (check_msr_i) begin
           state_d = APB_MSR;
+        end else if (check_tof_i) begin
+          state_d = APB_TOF;
         end else begin
           state_d = APB_RESPOND;
         end
@@ -105,6 +111,7 @@ module cm_regs_apb
       APB_MODEL:   if (tree_regs_model_ready_i) state_d = APB_RESPOND;
       APB_HIST:    if (hist_regs_rdata_i.valid) state_d = APB_RESPOND;
       APB_MSR:     if (msr_regs_rdata_i.valid) state_d = APB_RESPOND;
+      APB_TOF:     if (tof_regs_rdata_i.valid) state_d = APB_RESPOND;
       APB_RESPOND: state_d = APB_IDLE;
       default:     state_d = APB_IDLE;
     endcase
@@ -183,15 +190,19 @@ module cm_regs_apb
   model_access_t model_q;
   hist_read_t    hist_read_q;
   msr_read_t     msr_read_q;
+  tof_read_t     tof_read_q;
   logic          model_go;
   logic          hist_go;
   logic          msr_go;
+  logic          tof_go;
   logic          window_wait;
 
   assign model_go = check_done && !check_error_i && check_model_i;
   assign hist_go = check_done && !check_error_i && !check_model_i && check_hist_i;
   assign msr_go = check_done && !check_error_i && !check_model_i && !check_hist_i && check_msr_i;
-  assign window_wait = check_model_i || check_hist_i || check_msr_i;
+  assign tof_go = check_done && !check_error_i && !check_model_i && !check_hist_i && !check_msr_i &&
+                  check_tof_i;
+  assign window_wait = check_model_i || check_hist_i || check_msr_i || check_tof_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,9 +241,20 @@ module cm_regs_apb
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tof_read_q <= '0;
+    end else if (tof_go) begin
+      tof_read_q <= '{valid: 1'b1, slot: addr_q[9+:TOF_SLOT_W], bin: addr_q[2+:TOF_BIN_W]};
+    end else begin
+      tof_read_q.valid <= 1'b0;
+    end
+  end
+
   assign regs_tree_model_o = model_q;
   assign regs_hist_read_o  = hist_read_q;
   assign regs_msr_read_o   = msr_read_q;
+  assign regs_tof_read_o   = tof_read_q;
 
   // ==========================================================================
   // Response
@@ -266,6 +288,9 @@ module cm_regs_apb
       end else if (state_q == APB_MSR && msr_regs_rdata_i.valid) begin
         pslverr_q <= 1'b0;
         prdata_q  <= msr_regs_rdata_i.data[APB_DATA_W-1:0];
+      end else if (state_q == APB_TOF && tof_regs_rdata_i.valid) begin
+        pslverr_q <= 1'b0;
+        prdata_q  <= tof_regs_rdata_i.data;
       end else if (state_q == APB_RESPOND) begin
         pslverr_q <= 1'b0;
         prdata_q  <= '0;

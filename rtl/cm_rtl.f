@@ -38,3 +38,4 @@ rtl/cm_msr_totals.sv
 rtl/cm_tof.sv
 rtl/cm_tof_slot.sv
 rtl/cm_regs_tof.sv
+rtl/cm_regs_global.sv

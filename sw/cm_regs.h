@@ -48,7 +48,7 @@
 #define CM_BASE_SCORE_3            0x0088u
 
 #define CM_ID_VALUE                0x43505344u
-#define CM_VERSION_VALUE           0x00040000u
+#define CM_VERSION_VALUE           0x00050000u
 
 #define CM_CTRL_RUN_SHIFT          0
 #define CM_CTRL_RUN_MASK           0x00000001u
@@ -237,6 +237,76 @@
 #define CM_MSR_RESULT_EDGES        131u
 #define CM_MSR_RESULT_START_TS     132u
 #define CM_MSR_RESULTS             133u
+
+/* ============================================================================
+ * Time of flight
+ * ============================================================================ */
+#define CM_TOF_CTRL                0x0300u
+#define CM_TOF_STATUS              0x0304u
+#define CM_TOF_SLOT_BASE           0x0320u
+#define CM_TOF_WINDOW_BASE         0x0324u
+#define CM_TOF_SLOT_STRIDE         0x0008u
+#define CM_TOF_SLOTS               8u
+
+#define CM_TOF_SLOT(slot)          (CM_TOF_SLOT_BASE + CM_TOF_SLOT_STRIDE * (unsigned)(slot))
+#define CM_TOF_WINDOW(slot)        (CM_TOF_WINDOW_BASE + CM_TOF_SLOT_STRIDE * (unsigned)(slot))
+
+/* CLEAR acts when written 1 and reads 0. It is refused together with ENABLE. */
+#define CM_TOF_CTRL_ENABLE_SHIFT   0
+#define CM_TOF_CTRL_ENABLE_MASK    0x00000001u
+#define CM_TOF_CTRL_CLEAR_SHIFT    1
+#define CM_TOF_CTRL_CLEAR_MASK     0x00000002u
+
+#define CM_TOF_STATUS_BUSY_SHIFT      0
+#define CM_TOF_STATUS_BUSY_MASK       0x00000001u
+#define CM_TOF_STATUS_CLEARING_SHIFT  1
+#define CM_TOF_STATUS_CLEARING_MASK   0x00000002u
+#define CM_TOF_STATUS_PAIRING_SHIFT   2
+#define CM_TOF_STATUS_PAIRING_MASK    0x00000004u
+#define CM_TOF_STATUS_DRAINING_SHIFT  3
+#define CM_TOF_STATUS_DRAINING_MASK   0x00000008u
+#define CM_TOF_STATUS_SATURATED_SHIFT 8
+#define CM_TOF_STATUS_SATURATED_MASK  0x00000100u
+
+/* START and STOP are channels and must differ. Decision class code d is bit
+ * d of START_CLASSES and STOP_CLASSES. */
+#define CM_TOF_SLOT_START_SHIFT          0
+#define CM_TOF_SLOT_START_MASK           0x0000000Fu
+#define CM_TOF_SLOT_STOP_SHIFT           4
+#define CM_TOF_SLOT_STOP_MASK            0x000000F0u
+#define CM_TOF_SLOT_START_CLASSES_SHIFT  8
+#define CM_TOF_SLOT_START_CLASSES_MASK   0x00000F00u
+#define CM_TOF_SLOT_STOP_CLASSES_SHIFT   12
+#define CM_TOF_SLOT_STOP_CLASSES_MASK    0x0000F000u
+#define CM_TOF_SLOT_ENABLE_SHIFT         16
+#define CM_TOF_SLOT_ENABLE_MASK          0x00010000u
+
+/* T0 is signed, in units of 1/8 cycle. Bin i of a slot counts the pairs with
+ * T0 + i 2^W <= T < T0 + (i + 1) 2^W, and both window ends lie within the
+ * reach: T0 >= -CM_TOF_REACH and T0 + 128 x 2^W <= CM_TOF_REACH. */
+#define CM_TOF_WINDOW_T0_SHIFT     0
+#define CM_TOF_WINDOW_T0_MASK      0x0000FFFFu
+#define CM_TOF_WINDOW_W_SHIFT      16
+#define CM_TOF_WINDOW_W_MASK       0x00070000u
+#define CM_TOF_WINDOW_W_MAX        7u
+#define CM_TOF_REACH               16384
+
+/* Reset values */
+#define CM_TOF_STATUS_RESET        0x00000003u
+#define CM_TOF_SLOT_RESET(slot)    (0x00002110u + 0x22u * (unsigned)(slot))
+#define CM_TOF_WINDOW_RESET        0x00000000u
+
+/* Edges from ENABLE cleared to IDLE, and from a clear to IDLE */
+#define CM_TOF_DRAIN_EDGES         16u
+#define CM_TOF_CLEAR_EDGES         136u
+
+/* Time-of-flight window, one 32-bit saturating word per bin, read only */
+#define CM_TOF_BIN_WINDOW          0x1000u
+#define CM_TOF_BIN_SLOT_STRIDE     0x0200u
+#define CM_TOF_BINS                128u
+#define CM_TOF_BIN_MAX             0xFFFFFFFFu
+#define CM_TOF_BIN(slot, bin) \
+  (CM_TOF_BIN_WINDOW + CM_TOF_BIN_SLOT_STRIDE * (unsigned)(slot) + 4u * (unsigned)(bin))
 
 /* ============================================================================
  * Interrupt causes (IRQ_STATUS and IRQ_ENABLE)

@@ -1,5 +1,5 @@
 // ============================================================================
-// cm_regs_checker.sv : APB4, window, latency, bank and analyzer assertions
+// cm_regs_checker.sv : APB4, window, bank, analyzer and time-of-flight assertions
 // ============================================================================
 
 module cm_regs_checker
@@ -51,7 +51,15 @@ module cm_regs_checker
     input msr_command_t msr_command,
     input logic         msr_busy,
     input logic         msr_done_event,
-    input logic         msr_done_cause
+    input logic         msr_done_cause,
+
+    // Time of flight
+    input tof_read_t    tof_read,
+    input tof_rdata_t   tof_rdata,
+    input tof_cfg_t     tof_cfg,
+    input tof_command_t tof_command,
+    input logic         tof_busy,
+    input logic         run
 );
 
   localparam int unsigned TRANSFER_BOUND = 64;
@@ -119,6 +127,9 @@ module cm_regs_checker
   assert property (!$isunknown(
       {pready_o, pslverr_o, irq_o, model_valid, hist_read_valid, msr_read.valid, msr_command}
   ));
+
+  assert_tof_outputs_known :
+  assert property (!$isunknown({tof_read.valid, tof_command, tof_cfg}));
 
   int unsigned transfer_wait;
 
@@ -210,6 +221,79 @@ module cm_regs_checker
 
   assert_msr_done_cause :
   assert property (msr_done_event |=> msr_done_cause);
+
+  // ==========================================================================
+  // Time-of-flight window
+  // ==========================================================================
+  localparam logic [APB_ADDR_W-1:0] TOF_WINDOW = APB_ADDR_W'('h1000);
+  localparam int unsigned TOF_SLOT_STRIDE = 'h200;
+
+  logic tof_outstanding;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tof_outstanding <= 1'b0;
+    end else if (tof_read.valid && !tof_rdata.valid) begin
+      tof_outstanding <= 1'b1;
+    end else if (tof_rdata.valid) begin
+      tof_outstanding <= 1'b0;
+    end
+  end
+
+  assert_tof_read_one_cycle :
+  assert property (tof_read.valid |=> !tof_read.valid);
+
+  assert_tof_read_address :
+  assert property (tof_read.valid |-> psel_i && penable_i && !pwrite_i &&
+                   paddr_i == TOF_WINDOW + APB_ADDR_W'(TOF_SLOT_STRIDE * tof_read.slot) +
+                   APB_ADDR_W'(4 * tof_read.bin));
+
+  assert_tof_read_single :
+  assert property (tof_read.valid |-> !tof_outstanding);
+
+  assert_tof_response_requested :
+  assert property (tof_rdata.valid |-> tof_outstanding || tof_read.valid);
+
+  assert_tof_response_returned :
+  assert property (tof_rdata.valid |=> pready_o && !pslverr_o && prdata_o == $past(tof_rdata.data));
+
+  // ==========================================================================
+  // Time-of-flight configuration and commands
+  // ==========================================================================
+  // The status of a cycle shows the state of the edge that starts it, so a
+  // change or a command at edge x is compared with the state of edge x - 1
+  assert_tof_slots_stable_while_busy :
+  assert property (tof_busy |=> $stable(tof_cfg.slot));
+
+  assert_tof_no_clear_while_busy :
+  assert property (tof_command.clear |-> !tof_busy && !tof_cfg.enable);
+
+  assert_tof_enable_from_idle :
+  assert property ($rose(tof_cfg.enable) |-> !tof_busy);
+
+  assert_tof_one_command :
+  assert property ($onehot0(tof_command));
+
+  assert_tof_command_one_cycle :
+  assert property (|tof_command |=> !(|tof_command));
+
+  assert_tof_run_start :
+  assert property (tof_command.run_start == $rose(run));
+
+  // Both window ends within reach and the two channels apart, in every slot
+  for (genvar s = 0; s < TOF_SLOTS; s++) begin : g_tof_slot
+    int window_start;
+    int window_end;
+
+    assign window_start = int'(tof_cfg.slot[s].window_start);
+    assign window_end   = window_start + (int'(TOF_BINS) << tof_cfg.slot[s].width_shift);
+
+    assert_tof_window_in_reach :
+    assert property (window_start >= -int'(TOF_REACH) && window_end <= int'(TOF_REACH));
+
+    assert_tof_channels_differ :
+    assert property (tof_cfg.slot[s].start_channel != tof_cfg.slot[s].stop_channel);
+  end
 
   // ==========================================================================
   // Latency computation
@@ -404,7 +488,7 @@ bind cm_regs cm_regs_checker u_cm_regs_checker (
     .pslverr_o      (pslverr_o),
     .model_valid    (regs_tree_model_o.valid),
     .hist_read_valid(regs_hist_read_o.valid),
-    .idle_q         (idle_q),
+    .idle_q         (idle),
     .calc_start     (calc_start),
     .calc_busy      (calc_busy),
     .irq_o          (irq_o),
@@ -418,11 +502,11 @@ bind cm_regs cm_regs_checker u_cm_regs_checker (
     .arm_read       (u_bank.arm_read),
     .fire           (u_bank.fire),
     .drained        (u_bank.drained_o),
-    .drained_cause  (irq_status_q[13]),
+    .drained_cause  (u_global.irq_status_q[13]),
     .swap_time      (u_bank.swap_time_q),
     .ts             (time_regs_ts_i),
     .cycle          (time_regs_cycle_i),
-    .latency        (latency_q),
+    .latency        (latency),
     .tree_max       (u_bank.tree_max_q),
     .tree_count     (u_bank.tree_count_q),
     .base_score     (u_bank.base_score_q),
@@ -433,5 +517,11 @@ bind cm_regs cm_regs_checker u_cm_regs_checker (
     .msr_command    (regs_msr_command_o),
     .msr_busy       (msr_regs_status_i.busy),
     .msr_done_event (msr_regs_status_i.done_event),
-    .msr_done_cause (irq_status_q[14])
+    .msr_done_cause (u_global.irq_status_q[14]),
+    .tof_read       (regs_tof_read_o),
+    .tof_rdata      (tof_regs_rdata_i),
+    .tof_cfg        (regs_tof_cfg_o),
+    .tof_command    (regs_tof_command_o),
+    .tof_busy       (tof_regs_status_i.busy),
+    .run            (run)
 );
