@@ -323,6 +323,17 @@ module cm_tb;
 `endif
   end
 
+  // Fine fields received by the time-of-flight unit, sampled at each edge as
+  // the strobes are. The netlist keeps no such port, so at gate level they
+  // stay unknown and a test that compares them fails.
+  logic [NUM_CHANNELS-1:0][FINE_W-1:0] tof_fine_seen;
+
+`ifndef GATE_LEVEL
+  always @(posedge clk) tof_fine_seen <= u_dut.u_tof.rel_tof_fine_i;
+`else
+  initial tof_fine_seen = 'x;
+`endif
+
   // rst_ni starts high and falls before the first edge, so that a reset
   // asserted at time 0 is seen as an edge from a random start state too
   initial begin

@@ -47,6 +47,7 @@ package cm_tb_pkg;
   import "DPI-C" function int cm_model_hist_race(input int bin, output int fewer, output int more);
   import "DPI-C" function void cm_model_hist_preset(input int bin, input int unsigned count);
   import "DPI-C" function void cm_model_ratio_log(input string path);
+  import "DPI-C" function int cm_model_strobe_fine(input int ch, input longint edge_k, output int fine);
 
   // ==========================================================================
   // Multiplicity analyzer model
@@ -67,6 +68,28 @@ package cm_tb_pkg;
   import "DPI-C" function int cm_msr_done_count();
 
   // ==========================================================================
+  // Time-of-flight model
+  // ==========================================================================
+  import "DPI-C" function int cm_tof_write(
+    input int addr, input int unsigned data, input int strb, input longint edge_k,
+    input longint check);
+  import "DPI-C" function int cm_tof_cfg_error();
+  import "DPI-C" function int cm_tof_refuse_window(
+    input int addr, input int unsigned data, input int strb, input longint first,
+    input longint last);
+  import "DPI-C" function int unsigned cm_tof_status(input longint edge_k);
+  import "DPI-C" function int cm_tof_status_window(
+    input longint first, input longint last, output int unsigned status);
+  import "DPI-C" function int cm_tof_mapped(input int addr);
+  import "DPI-C" function int unsigned cm_tof_register(input int addr);
+  import "DPI-C" function longint cm_tof_last_edge();
+  import "DPI-C" function int unsigned cm_tof_bin(input int slot, input int bin);
+  import "DPI-C" function int unsigned cm_tof_bin_at(input int slot, input int bin, input longint edge_k);
+  import "DPI-C" function void cm_tof_preset(input int slot, input int bin, input int unsigned value);
+  import "DPI-C" function longint cm_tof_pairs(input int slot);
+  import "DPI-C" function longint cm_tof_counted(input int slot);
+
+  // ==========================================================================
   // Pulse generator
   // ==========================================================================
   import "DPI-C" function void pg_reset(input int unsigned seed);
@@ -80,6 +103,10 @@ package cm_tb_pkg;
   import "DPI-C" function void pg_burst_set(input string key, input real value);
   import "DPI-C" function int pg_burst_count();
   import "DPI-C" function int pg_burst_truth(input int index, output real start, output int detected);
+  import "DPI-C" function void pg_flight_set(input int pair, input string key, input real value);
+  import "DPI-C" function int pg_flight_count();
+  import "DPI-C" function int pg_flight_truth(input int index, output real start, output real flight);
+  import "DPI-C" function int pg_flight_route(input int index, output int start_channel, output int stop_channel);
 
   // ==========================================================================
   // Timing inside a cycle

@@ -51,6 +51,10 @@ module cm_tb_ring
     return int'(entry[0][62:61]);
   endfunction
 
+  // Every entry read from the ring since begin_run, kept while keep is set
+  bit          keep;
+  entry_t      kept[$];
+
   int          records_log;
   int unsigned flag_count[8];
   int unsigned times_before_wrap;
@@ -111,6 +115,7 @@ module cm_tb_ring
     cm_tb.u_apb.write(RING_EVENT + RING_DROPS, 0);
     entries.delete();
     records.delete();
+    kept.delete();
   endtask
 
   task automatic consume_body();
@@ -141,6 +146,7 @@ module cm_tb_ring
         end
       end
       entries.push_back(entry);
+      if (keep) kept.push_back(entry);
       read_ptr = (read_ptr + ENTRY_BYTES) % size;
       used -= ENTRY_BYTES;
     end

@@ -743,7 +743,7 @@ module cm_tb_test
                                       'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h00040000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00050000, "VERSION");
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");
@@ -1308,6 +1308,7 @@ module cm_tb_test
   `include "cm_tb_test_multiclass.svh"
   `include "cm_tb_test_hist.svh"
   `include "cm_tb_test_msr.svh"
+  `include "cm_tb_test_tof.svh"
 
   // ==========================================================================
   // Selection
@@ -1370,6 +1371,12 @@ module cm_tb_test
     TEST_MSR_REGISTERS,
     TEST_MSR_SATURATION,
     TEST_MSR_RESET,
+    TEST_TOF_SUSTAINED,
+    TEST_TOF_EDGES,
+    TEST_TOF_RELEASE_BURST,
+    TEST_TOF_REGISTERS,
+    TEST_TOF_SATURATION,
+    TEST_TOF_RESET,
     TEST_NONE
   } test_e;
 
@@ -1435,6 +1442,12 @@ module cm_tb_test
       "msr_registers":            return TEST_MSR_REGISTERS;
       "msr_saturation":           return TEST_MSR_SATURATION;
       "msr_reset":                return TEST_MSR_RESET;
+      "tof_sustained":            return TEST_TOF_SUSTAINED;
+      "tof_edges":                return TEST_TOF_EDGES;
+      "tof_release_burst":        return TEST_TOF_RELEASE_BURST;
+      "tof_registers":            return TEST_TOF_REGISTERS;
+      "tof_saturation":           return TEST_TOF_SATURATION;
+      "tof_reset":                return TEST_TOF_RESET;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1777,6 +1790,43 @@ module cm_tb_test
   initial begin : p_msr_reset
     wait (run_test == TEST_MSR_RESET);
     msr_reset();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_sustained
+    wait (run_test == TEST_TOF_SUSTAINED);
+    cm_tb.cycle_budget = 300000 + longint'(run_microseconds) * 600;
+    tof_sustained(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_edges
+    wait (run_test == TEST_TOF_EDGES);
+    tof_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_release_burst
+    wait (run_test == TEST_TOF_RELEASE_BURST);
+    tof_release_burst();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_registers
+    wait (run_test == TEST_TOF_REGISTERS);
+    tof_registers();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_saturation
+    wait (run_test == TEST_TOF_SATURATION);
+    tof_saturation();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_reset
+    wait (run_test == TEST_TOF_RESET);
+    tof_reset();
     run_done = 1'b1;
   end
 
