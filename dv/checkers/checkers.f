@@ -19,3 +19,5 @@ dv/checkers/cm_time_checker.sv
 dv/checkers/cm_fab_wave_checker.sv
 dv/checkers/cm_msr_checker.sv
 dv/checkers/cm_tof_checker.sv
+dv/checkers/cm_rel_fine_checker.sv
+dv/checkers/cm_tof_port_checker.sv

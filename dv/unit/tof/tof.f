@@ -8,5 +8,6 @@ rtl/cm_bin_array.sv
 rtl/cm_tof_slot.sv
 rtl/cm_tof.sv
 dv/checkers/cm_tof_checker.sv
+dv/checkers/cm_tof_port_checker.sv
 dv/unit/tof/tb_cm_tof.sv
 dv/model/cm_model_tof.c
