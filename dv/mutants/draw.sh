@@ -5,8 +5,8 @@
 # Prints FILE:LINE KIND for every drawn line. The same seed gives the same lines
 # for the same tree. The second argument picks the set: release (the thirty
 # lines of every unit), bank (the bank logic of the second model bank),
-# multiclass (the logic of multi-class models) or msr (the multiplicity
-# analyzer).
+# multiclass (the logic of multi-class models), msr (the multiplicity
+# analyzer) or tof (the time-of-flight unit and the fine store).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=${1:-77031}
@@ -54,6 +54,17 @@ if [ "$set_name" = msr ]; then
   # no usual fault, and every other seed draws it too, so the second line of
   # a draw of two stands in for it
   draw data 2 rtl/cm_regs_msr.sv | tail -n 1
+  exit 0
+fi
+
+# Time of flight: the unit and its slots, the fine store of the release
+# stage (the lines of cm_rel that name a fine field, a refill or the store's
+# RAM), and the unit's register block
+if [ "$set_name" = tof ]; then
+  both rtl/cm_tof.sv rtl/cm_tof_slot.sv
+  both --match fine rtl/cm_rel.sv
+  draw control 1 --match refill rtl/cm_rel.sv
+  both rtl/cm_regs_tof.sv
   exit 0
 fi
 
