@@ -70,8 +70,9 @@ TESTS        ?=
 
 # Synthesis units and their cell targets (label:modules:share:target)
 SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
-                cm_hist cm_dma cm_regs cm_msr
-AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000 msr:cm_msr:1:6000
+                cm_hist cm_dma cm_regs cm_msr cm_tof
+AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000 msr:cm_msr:1:6000 \
+                tof:cm_tof:1:9000
 
 include tools/tools.mk
 
@@ -187,7 +188,7 @@ clean:
 # Each block is synthesized and laid out alone from one config and SDC, at
 # most PNR_JOBS at a time. cm_pair is the front end, buffer and features of
 # one channel pair.
-PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair cm_fab cm_msr
+PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair cm_fab cm_msr cm_tof
 PNR_CONFIG   ?= syn/pnr/config.mk
 PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_LIBS     ?= $(STDCELL_LIBS) $(MACRO_LIBS)

@@ -42,8 +42,10 @@ cm_regs       1      APB4 sequencer, registers, counters, latency calculator,
                      registers and result snapshot
 cm_msr        1      strobe register, popcount, run state, 2048 x 35 history
                      RAM with four taps (cm_msr_history), trigger line, two
-                     64 x 48 bin RAMs (cm_msr_bins) and four totals
+                     64 x 48 bin RAMs (cm_bin_array) and four totals
                      (cm_msr_totals)
+cm_tof        1      run state, eight slots (cm_tof_slot) with their last start
+                     and stop events and a 128 x 32 bin RAM (cm_bin_array)
 ============  =====  ==========================================================
 
 Samples enter cm_adc, which takes each channel's sample at its slot edge and
@@ -61,6 +63,9 @@ copies it to the queues of cm_dma and cm_hist. cm_regs holds the
 configuration and the counters and gives the host its windows into the model
 and histogram memories. cm_msr takes the strobes as they leave cm_top and
 counts their coincidences, with its registers and result window in cm_regs.
+cm_tof takes the same strobes with the fine field of each, which cm_rel
+presents beside the strobe, and histograms the time of flight of eight
+channel pairs.
 Cell counts and timing slack after synthesis are given in the measured
 results of the README.
 
@@ -177,15 +182,20 @@ the crossing is found. A channel's samples are two cycles apart, so its sums
 are written back before its next stage 1 reads them. The level product cf P
 is formed once per pair in stage 1 and stored at the gate start. The finish
 stage, three cycles after the readback presented the last long-gate sample,
-shifts and saturates the sums, forms the 48-bit time base in two halves and
+shifts and saturates the sums, forms the 48-bit time base TS(n_t) + 2 o in
+two halves from the crossing offset o (-PRE at the gate start, else the gate
+position less PRE + 1, latched with the crossing) and
 sends the CFD request, whose crossing samples are read from the channel's
 registers in the request cycle. The energy multiplier then takes one gain bit
 per cycle for 16 cycles. Its product stays in the channel's registers, so the
 shift and clamp run in the cycle before the record and the offset and
 saturation in the record cycle itself. A token pipeline carries each pulse's
-channel to the record, whose time_stamp is {time base, q}. The two channels
-of a pair finish on different cycles, so one record output per pair is
-enough.
+channel to the record, whose time_stamp is {time base, q}. o is copied into
+the channel's result holding at the finish and leaves with the record as
+cfd_offset, because with a dead time equal to the long gate and a small PRE
+the channel's next crossing comes before the record is presented. The two
+channels of a pair finish on different cycles, so one record output per pair
+is enough.
 
 3.5 cm_time
 -----------
@@ -296,7 +306,8 @@ bit is the pair address, and the leaf sum and the class decision follow. The
 0), the 24 level stages, the leaf read, the leaf sum and the decision register.
 
 Only the tree number, the bank, the path and the features travel down the
-levels. The rest of the pulse (channel, stamp, time, baseline, sequence) is
+levels. The rest of the pulse (channel, stamp, time, crossing offset,
+baseline, sequence, 105 bits) is
 written into the record memory by the pulse's last tree and read one edge
 before the decision. The write slot advances by one at each edge and the read
 address trails it by ENGINE_DEPTH - 2 = 26, so a slot is rewritten only after
@@ -367,6 +378,23 @@ head is compared with the next edge, and its strobe flop is loaded one edge
 before the release edge. A full queue cannot occur under the dead time of the
 specification, and a bound checker asserts against it.
 
+Beside each queued decision cm_rel keeps its fine field f = {o, q}, which is
+16 o + q, for cm_tof. The fields of a channel's two oldest entries are held
+in flops and the rest in one 128 x 10 RAM at {channel, slot}, a
+fakeregfile_128x64 forced by the wrapper's FORCE_MACRO. Where a push goes is
+decided by the count left after a pop at the same edge: to the head at 0, to
+the second flop at 1, and to the RAM at the channel's write slot otherwise,
+so a decision that arrives as a pop empties the second flop goes straight
+into it. A pop moves the second field to the head and, at a count of three
+or more, requests a refill of the second from the RAM. A round-robin arbiter
+reads one refill per edge, a request raised at an edge included, and sixteen
+requests of one edge are written by sixteen edges later (REFILL_BOUND).
+Two releases of one channel are at least 17 edges apart, so no channel pops
+while its refill waits, which the checker asserts. A channel never holds
+more than QUEUE_DEPTH - 1 unread words, so the write slot never reaches the
+slot being read. rel_tof_fine_o is loaded with the head field at the pop
+edge, with the strobe flop, so it is always the released decision's own.
+
 4.4 Timing
 ----------
 
@@ -401,11 +429,15 @@ rel_regs_late_o          one-cycle pulse when (t_r - t_d) mod 8192 is below
 5.1 cm_regs
 -----------
 
-cm_regs holds the global registers, the idle and interrupt logic and the read
-multiplexer, and it is built around the sub-modules below.
+cm_regs holds the address decode, the write checks and the read multiplexer
+of the pages, and it is built around the sub-modules below.
 
 * cm_regs_apb sequences APB4 transfers and sends the one-cycle model,
-  histogram and analyzer requests, with PREADY low until the answer.
+  histogram, analyzer and time-of-flight requests, with PREADY low until the
+  answer.
+* cm_regs_global holds the global registers, STATUS.IDLE, the interrupt
+  status and enables, the global read-back and the write checks of the
+  global page.
 * cm_regs_global_counters holds the engine, release, fabric and histogram
   counters, each a cm_regs_counter.
 * cm_regs_channel (16) holds a channel's configuration, its score threshold
@@ -420,6 +452,11 @@ multiplexer, and it is built around the sub-modules below.
 * cm_regs_msr holds the analyzer registers of section 18.5 of the
   specification, their refusal rules, the command pulses and the snapshot of
   the analyzer window.
+* cm_regs_tof holds the time-of-flight registers of section 19.5, their
+  refusal rules and the clear and run-start pulses. It checks a write
+  against tof_regs_status_i as the analyzer's are checked, so against the
+  state of edge x - 2, and loads the pulses at the completion edge x. A bin
+  read sends one request to cm_tof and holds PREADY low until the answer.
 
 A register write takes effect at the completion edge of its transfer. A TS_LO
 read returns the live lower half at the edge that keeps the upper half for
@@ -757,8 +794,8 @@ array's response is registered once more. Totals and START_TS, and every bin
 and total while CLEARING (which reads 0), are answered in the cycle after the
 request.
 
-Each histogram is a cm_msr_bins, a read-modify-write pipeline of three stages
-around its cm_ram_1r1w. The stages of an update sampled at edge k are listed
+Each histogram is a cm_bin_array, a read-modify-write pipeline of three
+stages around its cm_ram_1r1w, which cm_tof also uses. The stages of an update sampled at edge k are listed
 in the following table.
 
 =====================  ========================================================
@@ -779,8 +816,9 @@ dropped at the input, because the carry of an earlier clamp on its bin would
 otherwise flag it. After reset or clear_i the sweep waits until the pipeline
 is empty and then writes 0 to one bin per cycle for 64 cycles.
 
-A host read uses the read port in the first cycle after its request in which
-no update enters. Its RAM word is loaded into word_q, which no update needs at
+cm_msr holds the one waiting host read and offers it to its array, which
+takes it (read_taken_o) in the first cycle after the request in which no
+update enters. Its RAM word is loaded into word_q, which no update needs at
 that edge, and rdata_valid_o is high while word_q drives it on rdata_o. A read
 sampled at edge j is answered at edge j + 3 at the earliest, and the value
 answered at edge r holds every update sampled up to edge r - 6 and none after
@@ -792,6 +830,83 @@ saturating sums at the next edge. A clear zeroes total_q and drops the update
 in flight. Every 48-bit add starts from registers and ends in one, and the
 products take a cycle of their own.
 
+5.6 cm_tof
+----------
+
+cm_tof is the time-of-flight unit of section 19 of the specification. It
+takes the four strobe vectors and the fine fields of cm_rel as they leave
+cm_top, the 13-bit release counter of cm_time, and its configuration and
+one-cycle commands from cm_regs. Its ports are listed in the following table.
+
+=====================  =====  ==================================================
+Port                   Dir    Meaning
+=====================  =====  ==================================================
+rel_tof_neutron_i      in     neutron strobes, one bit per channel
+rel_tof_gamma_i        in     gamma strobes
+rel_tof_pileup_i       in     pile-up strobes
+rel_tof_saturated_i    in     saturated strobes
+rel_tof_fine_i         in     fine field f = 16 o + q of each strobe's pulse
+time_tof_cycle_i       in     release counter, one more at every edge
+regs_tof_cfg_i         in     ENABLE and the eight slots, constant while busy
+regs_tof_command_i     in     clear and run-start pulses
+regs_tof_read_i        in     one-cycle read request of a bin of a slot
+tof_regs_rdata_o       out    one-cycle read response with the 32-bit bin
+tof_regs_status_o      out    state and SATURATED
+=====================  =====  ==================================================
+
+The strobes and fields sampled at edge n are those driven at edge n, and a
+command or configuration change written at edge x is sampled at x + 1.
+tof_regs_status_o in the cycle ending with edge k + 1 shows the state of
+edge k. One state register and one phase counter hold the unit in IDLE,
+CLEARING, PAIRING or DRAINING. The counter times the 136 edges of a clear
+and the 16 edges of the drain, and its reset value stands for the edge before
+edge 0, so the reset sweep covers edges 0 to 135 as a commanded one covers
+x + 1 to x + 136. ENABLE moves IDLE to PAIRING at the edge that samples it,
+and the strobes of that edge are masked with the next state, so the first
+events are those of x + 1 and the last those of y.
+
+Each slot is a cm_tof_slot with a pipeline of its own, so no slot waits for
+another and no pair is dropped. cm_rel registers its strobes and fields, so a
+slot selects its start and stop events straight from the ports (a 16-way
+select by channel, the class masks and the slot enable) into its own
+registers, and only the release counter and a flush flag are registered once
+for all slots. The flush flag is set at an edge that is not PAIRING or that
+takes a run start, and it voids the stored events, so no pair spans a
+pairing start or a run start. The stages of an event at edge n are listed in
+the following table.
+
+=====================  ========================================================
+Register               Contents, loaded at the edge given
+=====================  ========================================================
+start_q, stop_q        selected events and their fine fields, at n
+cycle_q, fresh_q       release counter and flush flag, at n
+last_start/stop_q      last start and stop events (release count and fine
+                       field), at n + 1
+update_q, bin_q        pair in the window and its bin, at n + 1
+bin array              RAM read at n + 2, sum at n + 4, RAM write at n + 5
+=====================  ========================================================
+
+A stored event is its 13-bit release count and its 10-bit fine field, and c
+is never formed on its own. The pair stage forms T - T0 = 8 (r_b - r_a) +
+f_b - f_a - T0 modulo 2^16 in one sum, which is exact because both events
+are younger than the drop age, so the true value lies within +-33,767 units
+and every value outside the window reads as 2^14 or more. The window test
+masks bits 7 + W and up, and the bin is (T - T0) >> W. A stored event is
+dropped when its count equals the current count minus TOF_DROP_AGE (2,112),
+because no pair with an older event can fall inside a window and a 16-bit
+time would alias past 4,096 edges. The drop is not seen at the registers.
+
+Each slot's bins are a cm_bin_array of 128 x 32 that adds one per update,
+with the forwarding and saturation of section 5.5. The last update of a
+pairing period is written at y + 5, inside the drain, and the saturation
+pulse of a pair at n + 4 sets SATURATED at n + 5. A clear writes the 128
+bins of all eight arrays in parallel at edges x + 3 to x + 130. A bin read is
+held at the unit's top and taken by its slot's array in the first cycle
+without an update there, and it is answered at t + 3 after the request at t
+when the array is free. A read while CLEARING is answered with 0 at t + 1.
+A read holds every pair whose bin was written before its RAM read, about six
+edges before the response.
+
 6 Memories
 ==========
 
@@ -801,7 +916,10 @@ table of fakeram (single-port) or fakeregfile (one-read one-write) macros the
 shape with the smallest total outline, each macro with a 4 um placement halo,
 and tiles it in depth and width up to 16 macros. An array of at most 4096 bits
 that would fill less than half of its macros is built in flops, which applies
-to no instance here. The instances are listed in the following table.
+to no instance here except the fine store of cm_rel, whose wrapper is told
+to build it in a macro (FORCE_MACRO), because 1,280 flops behind a 128:1 read
+multiplexer would cost some 4,000 cells. The instances are listed in the
+following table.
 
 ==========================  ======  =============  ====================  ======
 Instance                    Count   Depth x width  Macro                 Tiles
@@ -814,14 +932,16 @@ cm_tree level 3 u_nodes     2       512 x 25       fakeram7_256x32       2
 cm_tree level 4 u_nodes     2       1024 x 25      fakeram7_256x32       4
 cm_tree level 5 u_nodes     2       2048 x 25      fakeram7_2048x39      1
 cm_tree u_leaves            2       2048 x 32      fakeram7_2048x39      1
-cm_tree u_records           1       32 x 99        fakeregfile_32x46     3
+cm_tree u_records           1       32 x 105       fakeregfile_32x46     3
 cm_hist u_bins              1       4096 x 24      fakeram7_2048x39      2
 cm_fab_stage u_samples      1       128 x 64       fakeregfile_128x64    1
 cm_msr_history u_ram        1       2048 x 35      fakeram7_2048x39      1
-cm_msr_bins u_ram           2       64 x 48        fakeregfile_64x64     1
+cm_msr u_bins_* u_ram      2       64 x 48        fakeregfile_64x64     1
+cm_rel u_fine_ram           1       128 x 10       fakeregfile_128x64    1
+cm_tof_slot u_bins u_ram    8       128 x 32       fakeregfile_128x64    1
 ==========================  ======  =============  ====================  ======
 
-The tree instances are counted once per model bank. The design uses 49
+The tree instances are counted once per model bank. The design uses 58
 macros in all. The FIFOs of cm_fab, cm_rel and cm_dma
 are cm_fifo instances in flops.
 
@@ -839,14 +959,22 @@ cm_front_checker       trigger rules, seed, gate ends and trigger event bound,
                        dead-period losses, re-arm timeout
 cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
 cm_feat_checker        contexts, gate start, record latency, CFD round trip,
-                       rebuilt stamps and sequence numbers against the triggers
+                       rebuilt stamps and sequence numbers against the
+                       triggers, time base equal to TS(n_t) + 2 o and o in
+                       its range
 cm_time_checker        counter, timestamp, sync load, taps and CFD fractions
 cm_arb_checker         slot ownership, grants, bank of each held pulse, turns
                        of exactly T_b trees of the issued bank, wait bound at
                        T_max
 cm_tree_checker        decision order, depth and bank, one bank per pulse, no
                        window access and engine read on one RAM in one cycle
-cm_rel_checker         no late decision, no full queue, one strobe at a time
+cm_rel_checker         no late decision, no full queue, one strobe at a time,
+                       no pop while the channel's refill waits, the refill
+                       bound, one source for the second field, every RAM
+                       word written before its one refill and never
+                       overwritten unread
+cm_rel_fine_checker    every field presented with a strobe equal to the one
+                       pushed with its decision, none lost or duplicated
 cm_fab_checker         sink decode, histogram bank filter, occupancy, one drop
                        per refused copy
 cm_fab_wave_checker    request order, window reads complete and not rewritten,
@@ -871,5 +999,11 @@ cm_msr_checker         window counts against a shadow of the events and never
                        reading only words of their run, configuration
                        constant and no start or clear while busy, nothing in
                        flight at idle, the clear sweep, one response per read
+cm_tof_checker         no sweep meeting an update, one update per slot and
+                       cycle, no stored event past the drop age, no event
+                       while not pairing, read answered within its bound
+cm_tof_port_checker    states exclusive and BUSY their OR, exact CLEARING
+                       and DRAINING lengths, one answer per read within 64
+                       cycles, clear only while IDLE
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================

@@ -9,7 +9,8 @@ after the pulse's trigger sample. Decision records are written to an event
 ring in system memory over AXI4, the raw waveforms of selected classes to a
 waveform ring, and records are binned into an on-chip score-versus-energy
 histogram. An on-chip multiplicity shift-register analyzer counts the
-coincidences among the strobes. One 533.33 MHz clock serves the datapath, the
+coincidences among the strobes, and a time-of-flight unit histograms the time
+between the pulses of eight channel pairs. One 533.33 MHz clock serves the datapath, the
 APB4 slave and the AXI4 master. The target process is ASAP7.
 
 ## Block diagram
@@ -37,17 +38,21 @@ APB4 slave and the AXI4 master. The target process is ASAP7.
         |     37-bit ratio compare, four class scores, margin, class map
         |  decision record                  |
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
-        |                at trigger + L     |            |
-        |                                   |         cm_msr  popcount, 2048 x 35 history
-        |                                   |                 RAM, four taps, R+A and A
+        |    fine fields   at trigger + L   |            |
+        |    of the queued                  |         cm_msr  popcount, 2048 x 35 history
+        |    decisions (128 x 10)           |                 RAM, four taps, R+A and A
         |                                   |                 gates, 2 x 64 bins, totals
+        |                                   |         cm_tof  eight slots, start and stop
+        |                                   |                 events, T from the CFD
+        |                                   |                 times, 8 x 128 bins
         +--> cm_fab  --> event queue -------|--------> cm_dma --> AXI4
                      --> capture requests --+ reader,      event ring
                          staging buffer (128x64) ------>  waveform ring
                      --> hist queue  --> cm_hist (64 x 64 bins)
      cm_regs  APB4 registers, model and histogram windows, counters,
               interrupts, L_min and dead-time computation, bank swap
-              at a timestamp and drain, analyzer registers and window
+              at a timestamp and drain, analyzer and time-of-flight
+              registers and windows
 ```
 
 ## Features
@@ -97,6 +102,13 @@ APB4 slave and the AXI4 master. The target process is ASAP7.
   totals (triggers, both multiplicity sums, counted edges) add up over runs
   of a set count time or until a host stop, and are read over APB while it
   runs.
+- Time of flight between channel pairs. Eight slots, each a start channel
+  and a stop channel with class masks, pair every start event with the
+  latest stop event and the reverse, in release order, and bin T = c_stop -
+  c_start from the pulses' constant-fraction times in units of 1/8 cycle
+  (234.375 ps), unmoved by a sync load. Each slot has 128 saturating 32-bit
+  bins of width 2^W units (W of 0 to 7) from a signed start, read over APB
+  while pairing runs, and takes a pair on every edge without a stall.
 
 The ports, registers, record and entry formats and every timing rule are
 given in the Comrie-PSD Interface Specification. The units are described in
