@@ -2118,7 +2118,7 @@ counted exactly once when
     T0 > -E   and   T0 + 128 x 2^W <= E,   E = 8 (2 DT_min - 1) - S
 
 with DT_min the smaller effective dead time of the two channels in samples
-(section 9.3) and S = 16 (PEAK_WINDOW_max - 2) + 15 + 16 PRE_max, where
+(section 9.3) and S = max(16 (PEAK_WINDOW_max - 2) + 15, 0) + 16 PRE_max, where
 PEAK_WINDOW_max and PRE_max are the larger of the two channels' values. Two
 strobes of a channel are at least 2 DT - 1 edges apart (two triggers are 2 DT
 slot edges apart, and a port age is 1 or 2), and the fine field 16 o + q of a

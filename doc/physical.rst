@@ -21,7 +21,7 @@ Block       Contents                                           Macros
 ==========  =================================================  ==============
 cm_tree     tree engine, node and leaf RAMs per bank, records  27
 cm_time     timestamp and eight CFD lanes                      none
-cm_rel      release queues                                     none
+cm_rel      release queues and fine store                      1
 cm_regs     registers, model banks, counters and latency       none
             calculator
 cm_adc      sample capture                                     none
@@ -31,6 +31,7 @@ cm_arb      holding slots and arbiter                          none
 cm_pair     cm_front, cm_wbuf and cm_feat of pair 0            2
 cm_fab      record queues, capture reader and staging buffer   1
 cm_msr      multiplicity analyzer, history and bin RAMs        3
+cm_tof      time-of-flight unit and its eight bin RAMs         8
 ==========  =================================================  ==============
 
 cm_pair (rtl/cm_pair.sv) holds the three units of one channel pair, and
@@ -43,7 +44,9 @@ cm_tree holds twelve macros for each of the two model banks and three for
 its record buffer. A bank takes one to four macros for the node memory of
 each level and one fakeram7_2048x39 for its leaf pairs. The 27 macros fit
 the core at the shared settings. cm_msr holds one fakeram7_2048x39 for its
-history and one fakeregfile_64x64 for each of its two histograms.
+history and one fakeregfile_64x64 for each of its two histograms. cm_tof
+holds one fakeregfile_128x64 for the bins of each slot, and cm_rel one for
+its fine store.
 
 2 Constraints
 =============
@@ -83,6 +86,10 @@ GDS_ALLOW_EMPTY         fake.*                         the macros have no GDS
 CORE_UTILIZATION        40 (12 for cm_adc)             cm_adc is sized for its
                                                        4,411 port bits
 CORE_ASPECT_RATIO       2 for cm_hist, 3 for cm_msr    the 167 um tall RAMs
+MACRO_PLACEMENT_TCL     syn/pnr/cm_tof_macros.tcl      pin edges of the
+                        and cm_fab_macros.tcl for      fakeregfile_128x64
+                        cm_tof and cm_fab              macros between the M5
+                                                       power straps
 PLACE_DENSITY           0.60
 MACRO_PLACE_HALO        2 2
 PLACE_PINS_ARGS         every track                    cm_regs has 4,850 port
@@ -96,6 +103,16 @@ POST_FINAL_REPORT_TCL   syn/pnr/corner_report.tcl      slack per corner and
 
 The netlist of each block enters the flow by SYNTH_NETLIST_FILES, built with
 the cells that the platform bars from the flow also barred in synthesis.
+
+A fakeregfile_128x64 has some 220 pins on one 33.6 um edge on M4, one to a
+track. Where the macro placer left such an edge within about half a micron of
+an M5 power strap, the strap's vias down to the M2 rails took the M4 tracks
+beside the pins, and the router ended with hundreds of spacing faults and
+shorts there (cm_tof with the shared halo and with a 6 um halo, and cm_fab
+after a change of its netlist). The two blocks therefore place their macros
+by hand, each pin edge midway between two straps of the 5.4 um pitch. cm_tof
+stands its eight bin RAMs in two rows of four, with the pin edges of each two
+facing each other across a channel of cells.
 
 4 Results
 =========
