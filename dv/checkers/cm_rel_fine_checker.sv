@@ -26,8 +26,10 @@ module cm_rel_fine_checker
     input logic        [      NUM_CHAN-1:0][FINE_W-1:0] rel_tof_fine_o
 );
 
-  // Two releases of one channel are at least 2 DT >= W + 1 >= 17 edges apart
-  localparam int unsigned SPACING = 17;
+  // Two releases of a channel are at least 2 DT - 1 edges apart, with DT at
+  // least ceil((W + 1) / 2) and W at least NUM_CHAN at T_max = 1, so 17
+  // edges at sixteen channels
+  localparam int unsigned SPACING = 2 * ((NUM_CHAN + 2) / 2) - 1;
   localparam logic [STAMP_W-1:0] HALF = STAMP_W'(1 << (STAMP_W - 1));
 
   default clocking @(posedge clk_i);

@@ -236,14 +236,15 @@ module cm_formal_rel
   // ==========================================================================
   // Proof environment
   // ==========================================================================
-  // Reset is asserted in the first cycle only. L and the watched channel are
-  // stable, and the counter steps by one from any start value. The first
-  // decision comes at the second edge after reset, as the engine of the block
-  // presents none for many edges after reset and the release stage takes no
-  // decision at the first edge. An on-time
-  // decision comes at most LIFE_MAX edges before its release and no earlier
-  // than its trigger. With the spacing that bounds a queue to QUEUE_DEPTH
-  // entries, so no overflow is assumed separately.
+  // Reset is asserted in the first cycle only, and the counter steps by one
+  // from its start value. L, the watched channel and the lead bases are
+  // stable. The first decision comes at the second edge after reset, because
+  // the release stage takes none at the first edge and the engine of the
+  // block presents none for many edges after reset. A decision is on time,
+  // its lead lies within its channel's window and is at most LIFE_MAX and L,
+  // and its release follows the last of its channel by SPACING or more. That
+  // spacing keeps a queue within QUEUE_DEPTH entries, so no overflow is
+  // assumed separately.
   if (LIFE_MAX >= SPACING * QUEUE_DEPTH) begin : g_life_check
     $error("LIFE_MAX %0d lets a queue hold more than %0d entries", LIFE_MAX, QUEUE_DEPTH);
   end
@@ -252,13 +253,13 @@ module cm_formal_rel
   logic                 stepping_q = 1'b0;
   logic [LATENCY_W-1:0] latency_q;
   logic [   CHAN_W-1:0] watch_channel_q;
-  logic [NUM_CHAN-1:0][STAMP_W-1:0] lead_base_q;
   logic [  STAMP_W-1:0] cycle_q;
+  logic [ NUM_CHAN-1:0][STAMP_W-1:0] lead_base_q;
 
   always_ff @(posedge clk_i) begin
     first_q         <= 1'b0;
-    lead_base_q     <= lead_base_i;
     stepping_q      <= !first_q;
+    lead_base_q     <= lead_base_i;
     latency_q       <= latency_i;
     watch_channel_q <= watch_channel_i;
     cycle_q         <= cycle_i;
@@ -275,6 +276,7 @@ module cm_formal_rel
       assume (32'(lead_base_i[ch]) <= LIFE_MAX && lead_base_i[ch] >= STAMP_W'(RELEASE_SETUP));
     end
     if (stepping_q) assume (cycle_i == cycle_q + 1'b1);
+    assume (32'(latency_i) >= LIFE_MAX);
     assume (32'(watch_channel_i) < NUM_CHAN);
     if (!stepping_q) assume (!tree_rel_decision_i.valid);
     if (tree_rel_decision_i.valid) begin

@@ -16,6 +16,8 @@ msr_p0 msr_fixed
 msr_mid msr_fixed
 msr_far msr_fixed
 msr_wide msr_fixed
+rel_fine
+rel_fine_cover
 
 [options]
 arb: mode prove
@@ -33,6 +35,10 @@ cover_queue: depth 44
 msr: mode prove
 msr_fixed: mode prove
 msr_fixed: depth 2
+rel_fine: mode bmc
+rel_fine: depth 20
+rel_fine_cover: mode cover
+rel_fine_cover: depth 20
 
 [engines]
 arb: smtbmc yices
@@ -41,6 +47,8 @@ release: abc bmc3
 cover: smtbmc yices
 msr: abc pdr
 msr_fixed: smtbmc bitwuzla
+rel_fine: abc bmc3
+rel_fine_cover: smtbmc yices
 
 [script]
 arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
@@ -57,8 +65,12 @@ msr_p0: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 
 msr_mid: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=2 -D MSR_GATE=3 -D MSR_DELAY=7 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 msr_far: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=39 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 msr_wide: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=4 -D MSR_GATE=12 -D MSR_DELAY=28 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
+rel_fine: read_slang -D FORMAL -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
+rel_fine_cover: read_slang -D FORMAL -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
 msr: prep -top cm_formal_msr
 msr_fixed: prep -top cm_formal_msr
+rel_fine: prep -top tb_cm_formal_rel
+rel_fine_cover: prep -top tb_cm_formal_rel
 cover_arb: chformal -cover -remove */u_checker.g_cover[*].cp_release */u_checker.cp_same_edge */u_checker.cp_watch_* */u_checker.cp_queue_two */u_checker.cp_wrap
 cover_release: chformal -cover -remove */u_checker.g_cover[*].cp_grant_at_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_watch_behind */u_checker.cp_queue_two */u_checker.cp_bank_*
 cover_queue: chformal -cover -remove */u_checker.g_cover[*].cp_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_same_edge */u_checker.cp_wrap */u_checker.cp_watch_done */u_checker.cp_bank_*
@@ -80,3 +92,5 @@ rtl/cm_bin_array.sv
 rtl/cm_msr_totals.sv
 dv/checkers/cm_msr_checker.sv
 dv/formal/cm_formal_msr.sv
+dv/formal/cm_formal_rel.sv
+dv/formal/tb_cm_formal_rel.sv

@@ -4,40 +4,39 @@
 
 module tb_cm_formal_rel
   import cm_pkg::*;
+#(
+    parameter int unsigned PROOF_CHAN  = 4,
+    parameter int unsigned PROOF_DEPTH = 4
+)
 `ifdef FORMAL
 (
-    input logic                 clk_i,
-    input logic [LATENCY_W-1:0] cfg_latency_i,
-    input logic [  STAMP_W-1:0] cfg_cycle_start_i,
-    input logic [CHANNEL_W-1:0] cfg_watch_channel_i,
-    input logic [          3:0][STAMP_W-1:0] cfg_lead_base_i,
-    input logic                 env_watch_pick_i,
-    input logic [          5:0] env_lead_i,
-    input decision_t            env_decision_i
+    input logic                                  clk_i,
+    input logic [   LATENCY_W-1:0]               cfg_latency_i,
+    input logic [   CHANNEL_W-1:0]               cfg_watch_channel_i,
+    input logic [  PROOF_CHAN-1:0][STAMP_W-1:0]  cfg_lead_base_i,
+    input logic                                  env_watch_pick_i,
+    input logic [     STAMP_W-1:0]               env_lead_i,
+    input decision_t                             env_decision_i
 );
 `else
 ();
 `endif
 
+  // ==========================================================================
+  // Reduced size
+  // ==========================================================================
+  // At four channels the wait bound is W = 3 T + max(T - 1, 1), 4 at T_max =
+  // 1. Two releases of a channel are then 2 DT - 1 = 5 edges apart, and the
+  // leads of one channel differ by at most W. A lead of 17 edges or more lets
+  // a queue fill its four entries, and one of 20 could overflow it.
+  localparam int unsigned PROOF_SPACING     = 5;
+  localparam int unsigned PROOF_LIFE_MAX    = 19;
+  localparam int unsigned PROOF_LEAD_SPREAD = 4;
+
   // The proof builds the reduced release stage only. Simulation also runs
   // one of the full size beside it, with its own decisions.
 `ifdef FORMAL
   localparam int unsigned SIZES = 1;
-`ifdef LIFE_MAX
-  localparam int unsigned FORMAL_LIFE_MAX = `LIFE_MAX;
-`else
-  localparam int unsigned FORMAL_LIFE_MAX = 60;
-`endif
-`ifdef SPACING
-  localparam int unsigned FORMAL_SPACING = `SPACING;
-`else
-  localparam int unsigned FORMAL_SPACING = 17;
-`endif
-`ifdef LEAD_SPREAD
-  localparam int unsigned FORMAL_LEAD_SPREAD = `LEAD_SPREAD;
-`else
-  localparam int unsigned FORMAL_LEAD_SPREAD = 6;
-`endif
 `else
   localparam int unsigned SIZES = 2;
   localparam int unsigned CYCLES = 240000;
@@ -66,16 +65,18 @@ module tb_cm_formal_rel
 `endif
 
   for (genvar size = 0; size < SIZES; size++) begin : g_size
-    localparam int unsigned NUM_CHAN    = size == 0 ? 4 : NUM_CHANNELS;
-    localparam int unsigned QUEUE_DEPTH = size == 0 ? 4 : REL_QUEUE_DEPTH;
+    localparam int unsigned NUM_CHAN    = size == 0 ? PROOF_CHAN : NUM_CHANNELS;
+    localparam int unsigned QUEUE_DEPTH = size == 0 ? PROOF_DEPTH : REL_QUEUE_DEPTH;
     localparam int unsigned CHAN_W      = $clog2(NUM_CHAN);
+    localparam int unsigned SPACING     = size == 0 ? PROOF_SPACING : 17;
+
+    // Simulation takes any lead up to 4,095 edges and keeps the queue bound
+    // itself
 `ifdef FORMAL
-    localparam int unsigned LIFE_MAX    = FORMAL_LIFE_MAX;
-    localparam int unsigned SPACING     = FORMAL_SPACING;
-    localparam int unsigned LEAD_SPREAD = FORMAL_LEAD_SPREAD;
+    localparam int unsigned LIFE_MAX    = PROOF_LIFE_MAX;
+    localparam int unsigned LEAD_SPREAD = PROOF_LEAD_SPREAD;
 `else
     localparam int unsigned LIFE_MAX    = 4095;
-    localparam int unsigned SPACING     = 17;
     localparam int unsigned LEAD_SPREAD = 4095;
 `endif
 
@@ -171,27 +172,22 @@ module tb_cm_formal_rel
     );
 
 `ifdef FORMAL
-    // Bounded runs fix L and the counter start, so that every release time
-    // and counter value in the run is a constant of its step
+    // The counter starts at a constant, so that every counter value of a
+    // bounded run is a constant of its step. The stamp is formed from the
+    // counter, L and a free lead, which the environment bounds.
+    assign cycle_start   = STAMP_W'(`CYCLE_START);
 `ifdef FIXED_LATENCY
-    assign latency = LATENCY_W'(`FIXED_LATENCY);
+    assign latency       = LATENCY_W'(`FIXED_LATENCY);
 `else
-    assign latency = cfg_latency_i;
-`endif
-`ifdef CYCLE_START
-    assign cycle_start = STAMP_W'(`CYCLE_START);
-`else
-    assign cycle_start = cfg_cycle_start_i;
+    assign latency       = cfg_latency_i;
 `endif
     assign watch_channel = CHAN_W'(cfg_watch_channel_i);
     assign lead_base     = cfg_lead_base_i;
     assign watch_pick    = env_watch_pick_i;
 
-    // The stamp is formed from the counter and a free lead, which the
-    // environment bounds, so that only the lead is a free choice
     always_comb begin
       decision             = env_decision_i;
-      decision.pulse.stamp = cycle + STAMP_W'(env_lead_i) - STAMP_W'(latency);
+      decision.pulse.stamp = cycle + env_lead_i - STAMP_W'(latency);
     end
 `else
     // ========================================================================
@@ -201,19 +197,25 @@ module tb_cm_formal_rel
     // runs offer most decisions to the channel with the fewest queued, each
     // at the first multiple of the spacing that its queue allows, so that
     // queues fill evenly and every channel releases and refills on one edge.
+    // Windowed runs keep the leads of a channel within the proof's spread
+    // below a base of the channel.
     int unsigned life_max;
     int unsigned load_percent;
     bit          aligned;
+    bit          windowed;
+    int unsigned window_base[NUM_CHAN];
 
     task automatic pick_settings(input int unsigned run);
-      int unsigned lives[6] = '{20, 40, 60, 90, 300, 4095};
-      life_max     = lives[run % 6];
-      latency      = LATENCY_W'($urandom_range(4095, life_max));
-      cycle_start  = STAMP_W'($urandom());
-      load_percent = run % 3 == 0 || run % 6 == 5 ? 100 : $urandom_range(100, 10);
-      aligned      = run % 2 == 1;
+      int unsigned lives[6] = '{PROOF_LIFE_MAX, 40, 60, 90, 300, 4095};
+      life_max      = lives[run % 6];
+      latency       = LATENCY_W'($urandom_range(4095, life_max));
+      cycle_start   = STAMP_W'($urandom());
+      load_percent  = run % 3 == 0 || run % 6 == 5 ? 100 : $urandom_range(100, 10);
+      aligned       = run % 2 == 1;
+      windowed      = run % 6 == 0;
       watch_channel = CHAN_W'($urandom());
       lead_base     = {NUM_CHAN{STAMP_W'(LEAD_SPREAD)}};
+      for (int ch = 0; ch < NUM_CHAN; ch++) window_base[ch] = $urandom_range(life_max, RELEASE_SETUP);
     endtask
 
     // ========================================================================
@@ -230,8 +232,8 @@ module tb_cm_formal_rel
 
     function automatic bit allowed(logic [CHAN_W-1:0] ch, longint release_edge);
       if (pending[ch].size() >= QUEUE_DEPTH) return 1'b0;
-      if (pending[ch].size() != 0) return release_edge - pending[ch][$] >= 17;
-      return release_edge - last_release[ch] >= 17;
+      if (pending[ch].size() != 0) return release_edge - pending[ch][$] >= longint'(SPACING);
+      return release_edge - last_release[ch] >= longint'(SPACING);
     endfunction
 
     // Every field is random, so that only the fields that the release stage
@@ -290,12 +292,18 @@ module tb_cm_formal_rel
             if (aligned) begin
               longint earliest;
               earliest = next_edge + longint'(RELEASE_SETUP);
-              if (pending[ch].size() != 0 && pending[ch][$] + 17 > earliest) earliest = pending[ch][$] + 17;
-              lead = ((earliest + 16) / 17 + longint'($urandom_range(attempt))) * 17 - next_edge;
+              if (pending[ch].size() != 0 && pending[ch][$] + longint'(SPACING) > earliest) begin
+                earliest = pending[ch][$] + longint'(SPACING);
+              end
+              lead = ((earliest + longint'(SPACING) - 1) / longint'(SPACING) + longint'($urandom_range(attempt))) *
+                     longint'(SPACING) - next_edge;
+            end else if (windowed) begin
+              lead = longint'(window_base[ch]) - longint'($urandom_range(PROOF_LEAD_SPREAD));
             end else begin
               lead = longint'($urandom_range(life_max, RELEASE_SETUP));
             end
-            if (lead <= longint'(life_max) && lead <= longint'(latency) && allowed(ch, next_edge + lead)) begin
+            if (lead >= longint'(RELEASE_SETUP) && lead <= longint'(life_max) && lead <= longint'(latency) &&
+                allowed(ch, next_edge + lead)) begin
               pending[ch].push_back(next_edge + lead);
               found = 1'b1;
             end
@@ -383,7 +391,7 @@ module tb_cm_formal_rel
       rst_n <= 1'b1;
       $display("run %0d: L %0d and %0d, longest life %0d, load %0d%%, %0s", run, g_size[0].latency,
                g_size[1].latency, g_size[0].life_max, g_size[0].load_percent,
-               g_size[0].aligned ? "aligned" : "free");
+               g_size[0].aligned ? "aligned" : g_size[0].windowed ? "windowed" : "free");
       repeat (CYCLES / RUNS) @(posedge clk);
     end
 
