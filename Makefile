@@ -133,11 +133,12 @@ synth: check-units
 
 # Four-channel proofs of the engine path, one task a job, longest first
 SBY          ?= sby
-FORMAL_TASKS ?= release_t3 msr arb cover_release msr_wide release_t2 cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far
+FORMAL_TASKS ?= release_t3 msr arb rel_fine_cover cover_release msr_wide release_t2 rel_fine cover_queue swap \
+                cover_arb release_t1 msr_mid msr_p0 msr_far
 FORMAL_JOBS  ?= $(TEST_JOBS)
 # Tasks that are run but known not to close, each listed among the known
 # issues of the README
-FORMAL_KNOWN ?= msr
+FORMAL_KNOWN ?= msr rel_fine_cover
 
 formal:
 	mkdir -p $(BUILD)/formal
