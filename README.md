@@ -175,10 +175,12 @@ list inside coverage, and `make test` runs the same tests without coverage.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,728 (11,456 per pair) | `make synth` |
-| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,674 (18,593 in the synthesis before the analyzer) | `make synth` |
-| Cells of cm_msr excluding its three macros | under 6,000 | 5,679 | `make synth` (group msr) |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +203.8 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat. The swap compare of cm_regs_bank fell to +154.2 ps once the analyzer also loaded the timestamp, and was split again at bit 12; it is no longer among the five worst paths. The multi-class decision path of cm_tree (record read, threshold multiplexer, 26-bit sign, class map) is not among the worst paths of the design, and is the worst path of cm_tree synthesized alone at +188.6 ps (that run, with cm_tree's ports as the design's ports, counts 20,582 cells, and 19,506 before multi-class models) | `make synth`, `make synth TOP=cm_tree SYNTH_KEEP=cm_tree AREA_GROUPS=tree:cm_tree:1:20000` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,689 (11,378 per pair) | `make synth` |
+| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,674, unchanged by the 105-bit record memory, which stays in its three macros | `make synth` |
+| Cells of cm_msr excluding its three macros | under 6,000 | 5,527 with the shared bin array (5,558 for the tree before it, synthesized alone) | `make synth` (group msr) |
+| Cells of cm_tof excluding its eight macros | under 9,000 | 8,791 (8,433 synthesized alone) | `make synth` (group tof) |
+| Growth of cm_rel for the fine store, synthesized alone, store a fakeregfile_128x64 macro | about 2,600 with the released fields registered | 7,180 to 9,123 (+1,943), the store listed as one fakeregfile_128x64; 9,400 in the synthesis of the design | `make synth TOP=cm_rel SYNTH_KEEP=cm_rel` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +205.1 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000` |
 | Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven blocks pass. cm_msr (10,028 cells, 3 macros) and cm_regs, the two blocks whose RTL changed for the analyzer, were laid out on this tree: cm_msr setup +292.8 ps at WC and hold +15.8 ps at BC, cm_regs +519.9 ps and +39.7 ps. The other blocks keep their layouts of multi-class models (worst setup +113.6 ps, cm_dma, WC; worst hold +17.4 ps, cm_fab, BC), or of the second model bank for cm_adc, cm_hist and cm_pair, whose RTL is unchanged since | `make pnr PNR_BLOCKS="cm_msr cm_regs"`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | eleven of eleven equivalent, cm_msr and cm_regs on their layouts of this tree | `make equiv PNR_BLOCKS="cm_msr cm_regs"` |
 | Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass on this tree | `make gate` |
@@ -214,6 +216,14 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Analyzer after a reset under traffic, from a random start state | every result equal to the model's, START refused in the reset sweep | equal, and in the reset sweep MSR_STATUS 0x3, START and an MSR_GATE write refused with CFG_ERROR, a bin and a total read 0 | `make test`, msr_reset |
 | cm_msr unit against the model: every density up to 16 events on every edge, P, G and D over their ranges and at their limits, one bin and alternating bins, the first edges of a run at each tap's smallest lag, commands at each cycle after a sweep and a drain, stops, accumulation, saturation, resets in every state | every status edge and every result equal to the model's | 18 of 18 pass (nine tests in both simulators) | `make test`, msr_unit_* |
 | Correlated-source mode of the pulse generator | burst statistics within 4 standard errors, bursts on distinct channels, Poisson streams unchanged with the mode off | pass (about 60,000 bursts a run, mean detected multiplicity 1.128 against 1.127 at efficiency 0.3) | `make test`, pulsegen_check |
+| Time-of-flight bins at 16 x 1 Mcps, trained model at T = 32, flight pairs on slots 0 to 3 (gamma then neutron at 24 and -6 cycles, neutron then neutron at 11 and 60 cycles), Poisson only on slots 4 to 7 | every bin equal to the model's and to the testbench's own pairing of the event ring's records; each peak's centroid within 0.5 cycle of the flight time | 600 us: all 1,024 bins of the eight slots equal to both, 4,881 ring records and no ring drop; centroids +0.15, +0.02, +0.12 and +0.01 cycle from the flight times, widths 4.2, 4.8, 3.7 and 4.7 units rms; engine utilization 48.5% | `make test`, tof_sustained (Verilator; the second simulator runs 200 us, centroids within 0.19 cycle) |
+| Time-of-flight edges: same-edge pairs, every window end and bin edge at W = 0 and 7, T0 of both signs, the exactly-once bound (E = 777 units, pairs at T = +-776), class masks, a disabled slot, ENABLE's edges, pairing across two runs with L changed, a sync load and a bank swap in mid-run | every bin equal to the model's | equal in both simulators, and the pair across the two runs (972 edges apart) not counted | `make test`, tof_edges |
+| Fine fields taken with the strobes, T = 1, L = 159, all sixteen channels releasing on the same edges | every field equal to the model's | 1,152 fields compared, 490 of them back to back on one channel with a different field, 72 edges with sixteen strobes, and the bins equal to the model's | `make test`, tof_release_burst |
+| Time-of-flight registers | every refusal of the Interface Specification, section 19.5, with PSLVERR, CFG_ERROR and the state read back unchanged, at each edge of the drain and the sweep; reset values; reads while pairing within the bounds of section 19.4 | 222 writes refused and 449 accepted as the model says, 14 meeting a change of state and either way as allowed, 290 bin reads while pairing, every state seen in TOF_STATUS | `make test`, tof_registers |
+| Time-of-flight bins across saturation, preset near 2^32 in the RAM model and the reference model | 2^32 - 1 held, SATURATED set within 8 edges, zero after a clear | bins read 0xFFFFFFFF, SATURATED clear at exactly 2^32 - 1 and set 8 edges after the passing pair, every bin 0 after the clear | `make test`, tof_saturation |
+| Time of flight after a reset under traffic, from a random start state | every bin equal to the model's, ENABLE refused in the reset sweep | equal in both simulators | `make test`, tof_reset |
+| cm_tof unit against the model: every density up to sixteen channels on one edge, windows at both reach limits and every width, pairs at the exactly-once bound just inside and one unit beyond, events at and around the drop age (2,110 to 2,114 edges), at 4,096 and past 8,192 edges, commands and writes at each edge of the drain and the sweeps, run starts, saturation, resets in every state, reads while pairs update the same bins | every status edge and every bin equal to the model's | 20 of 20 pass (ten tests in both simulators); reads answered within 6 edges at the block's highest strobe rate | `make test`, tof_unit_* |
+| Flight-time mode of the pulse generator | pair count, mean flight time and spread within stated standard errors, the kinds as set, Poisson streams unchanged with the mode off | pass | `make test`, pulsegen_check |
 | Tests | all pass | 201 passed, 0 failed | `make ci` (inside coverage) |
 | RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_msr, cm_msr_bins, cm_msr_totals and cm_regs_msr 100% and 100%, cm_msr_history 100% and 97.9% | `make ci` (coverage) |
 | Test plan cover points | every point | 221 of 223 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
@@ -316,10 +326,22 @@ corruption or hang.
   between runs of the same settings, so the bias cancels.
 - A bin read waits for an edge with no update of its histogram. The 64-cycle
   bound of an APB read holds at every rate the block's strobes can reach
-  (Interface Specification, section 18.4). The unit bench drives denser
-  strobes than the block can, and there bin reads waited up to 7,521 edges.
-- rtl/cm_regs.sv holds 639 lines of logic with the analyzer's decode and
-  window, past the house limit of about 600, although its counters moved to a
-  file of their own.
+  (Interface Specification, sections 18.4 and 19.4). The unit benches drive
+  denser strobes than the block can, and there bin reads waited up to 7,521
+  edges (cm_msr) and 3,004 edges (cm_tof).
+- cm_tof counts 8,791 cells in the synthesis of the design against a target
+  of under 9,000, a margin of 2.3%, most of it the sixteen-way selects of the
+  eight slots.
+- The macro placer left the pin edge of a fakeregfile_128x64 beside an M5
+  power strap in cm_tof (at two halo settings) and in cm_fab, where the router
+  could not reach the pins. Both blocks place those macros by hand between
+  the straps (Comrie-PSD Physical Design, section 3), and a change of another
+  block's netlist can meet the same fault.
+- tof_sustained puts 700 kcps of flight pairs and 300 kcps of Poisson pulses
+  on each channel of slots 0 to 3, so that each channel runs at 1 Mcps, and 1
+  Mcps Poisson on the others. With 1 Mcps Poisson beside the pairs too few
+  pairs survived the dead time in a run of CI length.
+- make gate was not run on the RTL of the time-of-flight unit, so the gate
+  results are those of the tree before it.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
