@@ -128,49 +128,51 @@ Every block but cm_hist was laid out from the RTL of the two model banks
 bank logic, but were laid out again because the bank fields widened the
 configuration types at their ports. cm_hist keeps the figures of its earlier
 layout, because its RTL and the package types it uses have not changed since.
-cm_msr and cm_regs were laid out on the final RTL of this tree, which holds
-the multiplicity analyzer. The rows of the other blocks are those
-of their earlier layouts.
+cm_tree, cm_rel, cm_regs, cm_dma, cm_arb, cm_pair, cm_fab, cm_msr and cm_tof
+were laid out on the final RTL of this tree, which holds the time-of-flight
+unit. The crossing offset widened the pulse context at the ports of cm_arb,
+cm_tree, cm_fab and cm_dma, cm_rel and cm_regs gained the fine store and the
+time-of-flight registers, cm_pair forms the offset, and cm_msr takes the
+shared bin array. cm_time, cm_adc and cm_hist keep the rows of their earlier
+layouts, because their RTL and the package types they use have not changed
+since.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
-cm_tree     31,816      27    22,829    41.1     296.5      39.9     975.4      17.5         0    0  pass
+cm_tree     32,894      27    22,952    41.2     136.1      47.4     949.7      19.9         0    0  pass
 cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
-cm_rel       9,736       0     1,330    42.1     290.0      74.6     925.9      33.8         0    0  pass
-cm_regs     44,752       0     6,154    45.8     519.9      85.8    1062.2      39.7         0    0  pass
+cm_rel      12,784       1     2,009    42.5     330.6      75.0     918.3      23.7         0    0  pass
+cm_regs     46,331       0     6,382    46.2     339.5      80.9    1027.0      37.6         0    0  pass
 cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
-cm_dma      23,066       0     3,277    42.7     104.1      59.3     828.5      26.2         0    0  pass
-cm_arb      21,506       0     2,831    45.1     635.5      82.3    1252.8      35.7         0    0  pass
-cm_pair     14,956       2     3,458    42.4     141.2      44.9     645.0      19.1         0    0  pass
-cm_fab      19,931       1     3,085    44.2     835.7      55.7    1031.7      15.8         0    0  pass
-cm_msr      10,028       3     4,932    41.4     292.8      57.8    1111.7      15.8         0    0  pass
+cm_dma      23,081       0     3,280    42.8     118.7      57.7     833.8      25.3         0    0  pass
+cm_arb      21,965       0     2,883    45.3     651.4      85.9    1192.6      39.3         0    0  pass
+cm_pair     14,958       2     3,468    42.5     156.6      44.5     650.0      18.2         0    0  pass
+cm_fab      20,058       1     3,105    44.2     797.2      58.2    1033.5      18.2         0    0  pass
+cm_msr       8,262       3     4,861    41.2     228.9      59.2    1084.6      19.2         0    0  pass
+cm_tof      13,029       8     3,635    42.8     425.3      53.8    1046.1      17.0         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
-The layouts ran on a shared 8-core machine with a load average of 8 to 20.
-make pnr laid out cm_tree alone with four threads in 1.5 minutes. cm_regs,
-cm_arb, cm_fab, cm_dma, cm_rel and cm_time took 9.5 minutes two at a time,
-each layout with two threads, and cm_pair and cm_adc 1 minute in the same
-way. cm_msr alone took 5 minutes with two threads, and cm_regs alone 14
-minutes with three, beside other runs.
+The layouts ran on a shared 8-core machine with a load average of 8 to 30,
+two at a time with two threads each. cm_msr, cm_arb, cm_pair, cm_dma and
+cm_tree took 35 minutes in all, cm_tof 10 minutes and cm_fab 5, each on its
+hand placement, and cm_regs and cm_rel 25 minutes.
 
 5 Equivalence and gate level
 ============================
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
-following table. The nine blocks laid out from the RTL of the two model
-banks were checked on their new layouts, which took 2 minutes, and cm_hist
-on its earlier one. cm_msr and cm_regs were checked on their layouts of the
-multiplicity analyzer.
+following table. The nine blocks laid out on this tree were checked on
+their new layouts, and cm_time, cm_adc and cm_hist on their earlier ones.
 
 ==========  ==================  ===========
 Block       Macros              Result
 ==========  ==================  ===========
 cm_tree     27                  equivalent
 cm_time     none                equivalent
-cm_rel      none                equivalent
+cm_rel      1                   equivalent
 cm_regs     none                equivalent
 cm_adc      none                equivalent
 cm_hist     2                   equivalent
@@ -179,12 +181,15 @@ cm_arb      none                equivalent
 cm_pair     2                   equivalent
 cm_fab      1                   equivalent
 cm_msr      3                   equivalent
+cm_tof      8                   equivalent
 ==========  ==================  ===========
 
 The check runs in mode replace with registers free, so a register may be
 merged, copied or moved by synthesis and the router.
 
-make gate synthesizes cm_top (make synth) and runs three tests on its netlist
+make gate was not run on the RTL of the time-of-flight unit. Its results
+below are those of the tree before it. It synthesizes cm_top (make synth)
+and runs three tests on its netlist
 in the second simulator, with the ASAP7 cell models and the macro models of
 dv/gate. Every register and memory word starts unknown. The testbench is
 built with GATE_LEVEL defined, which drops its probe of the feature context
