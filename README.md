@@ -181,9 +181,9 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Cells of cm_tof excluding its eight macros | under 9,000 | 8,791 (8,433 synthesized alone) | `make synth` (group tof) |
 | Growth of cm_rel for the fine store, synthesized alone, store a fakeregfile_128x64 macro | about 2,600 with the released fields registered | 7,180 to 9,123 (+1,943), the store listed as one fakeregfile_128x64; 9,400 in the synthesis of the design | `make synth TOP=cm_rel SYNTH_KEEP=cm_rel` |
 | Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +205.1 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eleven blocks pass. cm_msr (10,028 cells, 3 macros) and cm_regs, the two blocks whose RTL changed for the analyzer, were laid out on this tree: cm_msr setup +292.8 ps at WC and hold +15.8 ps at BC, cm_regs +519.9 ps and +39.7 ps. The other blocks keep their layouts of multi-class models (worst setup +113.6 ps, cm_dma, WC; worst hold +17.4 ps, cm_fab, BC), or of the second model bank for cm_adc, cm_hist and cm_pair, whose RTL is unchanged since | `make pnr PNR_BLOCKS="cm_msr cm_regs"`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | eleven of eleven equivalent, cm_msr and cm_regs on their layouts of this tree | `make equiv PNR_BLOCKS="cm_msr cm_regs"` |
-| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x pass on this tree | `make gate` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve blocks pass. The nine blocks whose RTL or port types changed for the time of flight were laid out on this tree: cm_tof (13,029 cells, 8 macros placed by hand) setup +425.3 ps at WC and hold +17.0 ps at BC, cm_rel +330.6 and +23.7 ps, cm_regs +339.5 and +37.6 ps, and cm_tree, cm_dma, cm_arb, cm_pair, cm_fab and cm_msr, whose worst are +118.7 ps setup (cm_dma, WC) and +18.2 ps hold (cm_pair and cm_fab, BC). cm_time, cm_adc and cm_hist keep their earlier layouts, their RTL unchanged | `make pnr PNR_BLOCKS="cm_tof cm_rel cm_regs cm_tree cm_dma cm_arb cm_pair cm_fab cm_msr"`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | twelve of twelve equivalent, the nine blocks above on their layouts of this tree | `make equiv` of the same blocks |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x passed on the tree before the time-of-flight unit, and were not run on this one (known issue) | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
@@ -229,7 +229,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Test plan cover points | every point | 221 of 223 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
 | Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 23 to 570 s (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in 900 s and is reported as KNOWN (known issue) | `make formal` |
 | Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest in 718 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from the bank logic, four more from the multi-class logic and four more from the analyzer | 50 in the table, every one run on this tree against its second-simulator test: 48 killed, M20 shown equivalent and M16 waived; M31 to M36 from the bank logic, M37 on the bin saturation compare, M38 to M44 from the multi-class logic and M45 to M50 from the analyzer (three control, three data) all killed | `make ci` (mutants) |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 57 in the table, every one run on this tree against its second-simulator test: 54 killed, M20 and M54 shown equivalent and M16 waived; M51 to M57 from the time-of-flight unit, the fine store of cm_rel and cm_regs_tof (four control, three data), six killed and M54 shown equivalent by a proof | `make ci` (mutants) |
 | CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,424 s (23.7 minutes) on 8 cores, on the tree before its last commits (documents, the tools README and the solver check of .ci/run), with a layout of cm_regs running beside it for its first 15 minutes: lint and elab, then coverage with all 201 tests (classification ran 665 s, msr_sustained 221 s), with the proofs (900 s, set by the known msr task) and the 50 planted faults (308 s) beside it at a lower priority | `.ci/run` |
 
 ## Known issues
