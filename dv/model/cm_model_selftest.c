@@ -1697,10 +1697,10 @@ static void case_tof_saturation(void) {
   CHECK_EQ("bin held at 2^32 - 1", cm_tof_bin(4, 5), 0xFFFFFFFFu);
   CHECK_EQ("no SATURATED before the passing pair", cm_tof_status(219), TOF_PAIRING);
   CHECK_EQ("SATURATED from the passing pair", cm_tof_status(220), TOF_PAIRING | TOF_SATURATED);
-  CHECK_EQ("status within 32 edges of the pair not known",
-           cm_tof_status_window(244, 251, &status), 0);
-  CHECK_EQ("status from 32 edges after the pair known",
-           cm_tof_status_window(252, 260, &status), 1);
+  CHECK_EQ("status within 8 edges of the pair not known",
+           cm_tof_status_window(222, 227, &status), 0);
+  CHECK_EQ("status from 8 edges after the pair known",
+           cm_tof_status_window(228, 236, &status), 1);
   CHECK_EQ("status read after the pair", status, TOF_PAIRING | TOF_SATURATED);
   CHECK_EQ("both pairs counted", cm_tof_counted(4), 2);
 
