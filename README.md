@@ -135,12 +135,12 @@ idle.
 | `test` | every line of dv/tests.list, in Verilator and in the second simulator, with assertions on |
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
-| `formal` | the four-channel proofs of the engine path and the analyzer's window-count proofs at a reduced history (SymbiYosys), dv/formal |
-| `mutants` | 50 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
+| `formal` | the four-channel proofs of the engine path, the fine-field proof of the release stage and the analyzer's window-count proofs at a reduced history (SymbiYosys), dv/formal |
+| `mutants` | 57 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (23.7 minutes on an 8-core machine, see the
+command with one job per core (32.7 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -224,13 +224,14 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Time of flight after a reset under traffic, from a random start state | every bin equal to the model's, ENABLE refused in the reset sweep | equal in both simulators | `make test`, tof_reset |
 | cm_tof unit against the model: every density up to sixteen channels on one edge, windows at both reach limits and every width, pairs at the exactly-once bound just inside and one unit beyond, events at and around the drop age (2,110 to 2,114 edges), at 4,096 and past 8,192 edges, commands and writes at each edge of the drain and the sweeps, run starts, saturation, resets in every state, reads while pairs update the same bins | every status edge and every bin equal to the model's | 20 of 20 pass (ten tests in both simulators); reads answered within 6 edges at the block's highest strobe rate | `make test`, tof_unit_* |
 | Flight-time mode of the pulse generator | pair count, mean flight time and spread within stated standard errors, the kinds as set, Poisson streams unchanged with the mode off | pass | `make test`, pulsegen_check |
-| Tests | all pass | 201 passed, 0 failed | `make ci` (inside coverage) |
-| RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_msr, cm_msr_bins, cm_msr_totals and cm_regs_msr 100% and 100%, cm_msr_history 100% and 97.9% | `make ci` (coverage) |
-| Test plan cover points | every point | 221 of 223 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
-| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 23 to 570 s (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in 900 s and is reported as KNOWN (known issue) | `make formal` |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest in 718 s, run beside coverage at a lower priority: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Tests | all pass | 237 in the list: 236 passed and model_selftest failed in the run of `.ci/run` below, on one check of its own that still expected the saturation flag of the time of flight to be unknown for 32 edges after the specification had set the bound at 8; with the check corrected, model_selftest passes (1,466 checks) | `make ci` (inside coverage), `make test TESTS=model_selftest` |
+| RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_tof, cm_tof_slot, cm_bin_array, cm_rel, cm_regs_tof and cm_regs_global 100% and 100% | `make ci` (coverage) |
+| Test plan cover points | every point | 221 of 223 hit (the time-of-flight points are not yet in the list, known issue), among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
+| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 844 s, run beside coverage at a lower priority with a budget of 1,500 s a task: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | bounded at depth 20, one edge past the longest life of a queue entry (leads of at most 19 edges, releases of a channel at least 5 apart), counter wrap included: passed in 931 s beside coverage (task rel_fine); the same property as concurrent SVA in formal_rel and in every top-level test; the cover task rel_fine_cover not run (known issue) | `make formal` |
 | Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 57 in the table, every one run on this tree against its second-simulator test: 54 killed, M20 and M54 shown equivalent and M16 waived; M51 to M57 from the time-of-flight unit, the fine store of cm_rel and cm_regs_tof (four control, three data), six killed and M54 shown equivalent by a proof | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME passed in one run in 1,424 s (23.7 minutes) on 8 cores, on the tree before its last commits (documents, the tools README and the solver check of .ci/run), with a layout of cm_regs running beside it for its first 15 minutes: lint and elab, then coverage with all 201 tests (classification ran 665 s, msr_sustained 221 s), with the proofs (900 s, set by the known msr task) and the 50 planted faults (308 s) beside it at a lower priority | `.ci/run` |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset ran 1,962 s (32.7 minutes) on 8 cores, on the tree before its last commit (the corrected model_selftest check and the documents): lint and elab, coverage with all 237 tests, 236 passing (classification started last and set the length), the proofs (1,500 s, set by the known msr task) and the 57 planted faults (338 s) beside it at a lower priority. It failed only on model_selftest (see Tests). A full run of `.ci/run` on the final tree was not made. Two earlier runs failed on proofs past the former 900 s budget while other runs loaded the machine | `.ci/run` |
 
 ## Known issues
 
@@ -343,5 +344,22 @@ corruption or hang.
   pairs survived the dead time in a run of CI length.
 - make gate was not run on the RTL of the time-of-flight unit, so the gate
   results are those of the tree before it.
+- The last run of .ci/run took 32.7 minutes, past the half-hour aim, and it
+  ran on the tree before the corrected model_selftest check, where that test
+  failed. No full run of .ci/run was made on the final tree.
+- The fine-field proof of the release stage (task rel_fine) is bounded at
+  depth 20, one edge past the longest life of a queue entry in its
+  environment, not unbounded. It runs at four channels, queues of four,
+  releases of a channel at least 5 edges apart and leads of at most 19
+  edges, not at the block's sizes, where the concurrent SVA of
+  cm_rel_fine_checker checks the same property in every top-level test. Its
+  cover task rel_fine_cover did not finish in 900 s and is not run by make
+  formal.
+- The test plan's cover points of the time of flight (a same-edge pair, each
+  window end, the exactly-once bound, the drop age, sixteen refills pending,
+  a saturated bin, each refusal while busy and ENABLE's edges) are not yet in
+  the cover point list, so coverage reports none of them. The unit bench and
+  the top-level tests are written to reach each of these cases and check
+  them against the model, but no cover point records that they do.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
