@@ -449,9 +449,8 @@ at time base + 2 q / 16 cycles.
 
 The offset of the crossing is o = m_c - 1 - n_t, or o = -PRE for an early
 crossing, so that the time base is TS(n_t) + 2 o. It lies in -16 to 14,
-because m_c is at most n_t + PEAK_WINDOW - 1. The time-of-flight unit uses
-the CFD time of a pulse on the cycle number, c = 8 (n_t + 2 o) + q in units
-of 1/8 cycle (section 19.1).
+because m_c is at most n_t + PEAK_WINDOW - 1. The time-of-flight unit times
+a pulse by o and q on the cycle number (section 19.1).
 
 8 Tree model
 ============
@@ -1032,17 +1031,19 @@ transfer returns PSLVERR, and changes nothing, in these cases:
   the model window while STATUS.IDLE is clear that section 17.6 does not
   allow,
 - the refusals stated for CTRL, LATENCY and RING_CTRL, and those of the
-  model banks in section 17.6, which also raise the CFG_ERROR cause.
+  model banks in section 17.6, of the multiplicity analyzer in section 18.5
+  and of the time-of-flight unit in section 19.5, which also raise the
+  CFG_ERROR cause.
 
 A write that completes at edge x takes effect from edge x + 1, except where a
 section states its own timing (CTRL.RUN in 5.1). Range checks apply to the
 value after the strobed bytes are merged, and the idle-only rule applies
 whatever the strobes. A transfer to an address that is not 4-byte aligned
 returns PSLVERR. A write to a counter clears it, whatever the data. Writes of
-LATENCY and CTRL
-wait while the L_min computation runs (STATUS.CALC_BUSY), which takes at most
-40 cycles after a write that changes T_max (TREE_MAX), a gate or an enable. Access columns
-below use RW, RO, W1C and idle (RW, accepted only while STATUS.IDLE is set).
+LATENCY and CTRL wait while the L_min computation runs (STATUS.CALC_BUSY),
+which takes at most 40 cycles after a write that changes T_max (TREE_MAX), a
+gate or an enable. Access columns below use RW, RO, W1C and idle (RW,
+accepted only while STATUS.IDLE is set).
 
 14.2 Map
 --------
@@ -1062,8 +1063,7 @@ The map is divided as follows.
    * - 0x0200 to 0x021B
      - multiplicity analyzer registers (section 18.5)
    * - 0x0300 to 0x035F
-     - time-of-flight registers (section 19.5), the words of no register
-       unmapped
+     - time-of-flight registers (section 19.5)
    * - 0x0400 to 0x07FF
      - channel c at 0x0400 + 0x40 c
    * - 0x0800 to 0x0C27
@@ -1080,7 +1080,9 @@ The model window reaches the bank named by BANK_SEL.SEL. In it, node word h
 (0 to 62) of tree t is at
 0x8000 + 0x200 t + 4 h and leaf pair p (0 to 31) at
 0x8000 + 0x200 t + 0x100 + 4 p. The other words of the window are unmapped.
-Node words read back with bits 31:25 as 0.
+Node words read back with bits 31:25 as 0. A word of the register ranges
+that holds no register is unmapped, and so is every address outside the
+ranges above.
 
 14.3 Global registers
 ---------------------
@@ -1625,7 +1627,13 @@ listed below.
    * - A start and a stop event of one slot at one edge
      - They pair with each other, and the pair is counted once
        (section 19.2).
-   * - An APB read of a time-of-flight bin and its clear sweep
+   * - One strobe and several slots that name its channel
+     - Every enabled slot takes it as an event of its own (section 19.2).
+   * - A CTRL.RUN = 1 write and the stored events of a slot
+     - An accepted write ends them. No pair joins an event at or before its
+       completion edge with a later one (section 19.2).
+   * - An APB read of a time-of-flight bin and a clear sweep, the sweep
+       after reset included
      - The read returns 0.
 
 17 Model banks
@@ -2069,10 +2077,12 @@ cycle (234.375 ps),
 
     c = 8 (n_t + 2 o) + q
 
-with n_t the port edge of the trigger sample, o the offset of the crossing
-and q its fraction (section 7.2). A sync load never moves c. Where no sync
-load took effect between two triggers, the difference of their c equals the
-difference of their records' CFD times, each taken as 8 x time base + q.
+with o the offset of the crossing and q its fraction (section 7.2). Here n_t
+stands for the cycle number k of the trigger sample's port edge, the edge at
+which TS(n_t) is taken, so 2 o is in cycles. A sync load never moves c.
+Where neither a sync load nor a wrap of the timestamp took effect between
+two triggers, the difference of their c equals the difference of their
+records' CFD times, each taken as 8 x time base + q.
 
 19.2 Slots and pairs
 --------------------
@@ -2100,33 +2110,39 @@ counted once. A slot therefore forms at most one pair per edge:
 An event with no event of the other role before it forms no pair. No pair
 joins two events of which one is at or before an edge x and the other after
 it, where x is the completion edge of a write that turned pairing on
-(section 19.3) or of a write of CTRL.RUN = 1, so no pair spans a time with
-pairing off or two runs, between which L or a gate may have changed.
+(section 19.3) or of an accepted write of CTRL.RUN = 1, so no pair spans a
+time with pairing off or two runs, between which L or a gate may have
+changed. Every slot takes every strobe of its own channels, whatever the
+other slots name, and keeps its own events.
 
-The window of a slot is a signed start T0 and a bin width of 2^W units (W
-from 0 to 7). Bin i (0 to 127) counts the pairs with
+The window of a slot is a signed start T0 and a bin width of 2^w units, where
+w (0 to 7) is the W field of TOF_WINDOW. Bin i (0 to 127) counts the pairs
+with
 
-    T0 + i 2^W <= T < T0 + (i + 1) 2^W
+    T0 + i 2^w <= T < T0 + (i + 1) 2^w
 
 and a pair outside the window is not counted. Both window ends lie within
-+-16,384 units (+-2,048 cycles), that is T0 >= -16,384 and T0 + 128 x 2^W
-<= 16,384. The bins span 30 ns at W = 0 and 3.84 us at W = 7.
++-16,384 units (+-2,048 cycles), that is T0 >= -16,384 and T0 + 128 x 2^w
+<= 16,384. The bins span 30 ns at w = 0 and 3.84 us at w = 7.
 
 Every pair of a start and a stop event whose T lies inside the window is
 counted exactly once when
 
-    T0 > -E   and   T0 + 128 x 2^W <= E,   E = 8 (2 DT_min - 1) - S
+    T0 > -E   and   T0 + 128 x 2^w <= E,   E = 8 (2 DT_min - 1) - S
 
 with DT_min the smaller effective dead time of the two channels in samples
 (section 9.3) and S = max(16 (PEAK_WINDOW_max - 2) + 15, 0) + 16 PRE_max, where
 PEAK_WINDOW_max and PRE_max are the larger of the two channels' values. Two
-strobes of a channel are at least 2 DT - 1 edges apart (two triggers are 2 DT
-slot edges apart, and a port age is 1 or 2), and the fine field 16 o + q of a
-pulse of the channel lies in -16 PRE to 16 (PEAK_WINDOW - 2) + 15, so no
-second event of either channel can fall between the two events of such a
-pair. With a wider window the nearest earlier event of the other role is
-still the only one used, so a pair with another event of its start or stop
-channel between its two events is not counted.
+strobes of a channel are at least 2 DT - 1 edges apart (two triggers are at
+least 2 DT slot edges apart, and a port age is 1 or 2), and the fine field
+16 o + q of a pulse of the channel lies in -16 PRE to
+max(16 (PEAK_WINDOW - 2) + 15, 0), so no second event of either channel can
+fall between the two events of such a pair. With a wider window each event
+still pairs only with the latest event of the other role. A pair whose two
+events lie at different edges is then formed exactly when no other event of
+the earlier event's role lies after the earlier event and at or before the
+later one. Events of the later event's role between the two do not prevent
+it.
 
 19.3 Runs
 ---------
@@ -2155,8 +2171,10 @@ events, and the unit is PAIRING from edge x + 1. A write with ENABLE = 0
 that completes at edge y while the unit is PAIRING turns pairing off. The
 strobes driven at edges up to y are events and none from y + 1 on. The unit
 is DRAINING from y + 1 to y + 16 and IDLE from y + 17. A write with
-ENABLE = 1 while PAIRING, or with ENABLE = 0 while not PAIRING, changes
-nothing and is accepted.
+CLEAR = 0 and with ENABLE = 1 while PAIRING, or ENABLE = 0 while not
+PAIRING, changes nothing and is accepted. ENABLE reads 1 while the unit is
+PAIRING and 0 otherwise, and the bytes that a write does not strobe keep
+that value.
 
 A write of TOF_CTRL.CLEAR = 1 that completes at edge x sets every bin and
 TOF_STATUS.SATURATED to 0. The unit is CLEARING from edge x + 1 to x + 136
@@ -2165,11 +2183,11 @@ edge 135, so no count starts from the contents of the bin memories. A reset
 also turns pairing off.
 
 While BUSY is set, a write of CLEAR = 1 and a write to TOF_SLOT or
-TOF_WINDOW are refused, and while DRAINING or CLEARING a write of
-ENABLE = 1 is refused. The refusals are listed in section 19.5. They keep a
-sweep clear of the updates in flight, and a slot's channels, classes and
-window constant while its pairs are formed and binned. A read of TOF_STATUS
-shows the state at one edge of the transfer.
+TOF_WINDOW are refused, the latter whatever its strobes, and while DRAINING
+or CLEARING a write of ENABLE = 1 is refused. The refusals are listed in
+section 19.5. They keep a sweep clear of the updates in flight, and a slot's
+channels, classes and window constant while its pairs are formed and binned.
+A read of TOF_STATUS shows the state at one edge of the transfer.
 
 19.4 Results
 ------------
@@ -2178,8 +2196,7 @@ A pair adds one to its bin. Bins are 32 bits wide and saturate at
 2^32 - 1. A pair that would pass 2^32 - 1 leaves the bin at 2^32 - 1 and
 sets TOF_STATUS.SATURATED within 8 edges of the later edge of its two
 events, so before the unit leaves DRAINING. The flag stays set until a
-clear. The bins add up over pairing
-periods and runs until a clear.
+clear. The bins add up over pairing periods and runs until a clear.
 
 Bin i of slot s is read at 0x1000 + 0x200 s + 4 i, one 32-bit word. Writes
 to the window are refused as writes to read-only registers. While the unit is
@@ -2231,7 +2248,7 @@ refused while TOF_STATUS.BUSY is set. Slot s has TOF_SLOT at
      - busy
      - 0
      - 15:0 T0, signed, in units of 1/8 cycle. 18:16 W, the bin width
-       shift.
+       shift w (section 19.2).
 
 The reset value of TOF_SLOT names channel 2s as A and 2s + 1 as B, gamma as
 the start class and neutron as the stop class, with the slot disabled. Each
@@ -2250,7 +2267,7 @@ write below returns PSLVERR, changes nothing and raises CFG_ERROR.
      - BUSY is set, or the new START equals the new STOP
    * - TOF_WINDOW
      - BUSY is set, the new T0 is below -16,384, or the new
-       T0 + 128 x 2^W is above 16,384
+       T0 + 128 x 2^w is above 16,384
 
 A write is checked against the state at one edge of its transfer, so a write
 that meets a change of state is accepted or refused (order free).
