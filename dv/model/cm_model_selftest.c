@@ -1837,6 +1837,33 @@ static void case_tof_bound(void) {
   CHECK_EQ("bound: slot 1 counted", cm_tof_counted(1), 1);
 }
 
+// Beyond the bound only an event of the earlier event's role between the two
+// prevents a pair. Window [-512, 512) at w = 3. The start of 1000 pairs with
+// the stops of 1020 (T = 160, bin 84) and 1040 (T = 320, bin 104), the
+// starts of 1050 (T = -80, bin 54) and 1060 (T = -160, bin 44) both with the
+// stop of 1040, and the stop of 1070 with the start of 1060 only (T = 80,
+// bin 74), never with that of 1050.
+static void case_tof_later_role(void) {
+  static const int64_t slot0_bins[] = {84, 1, 104, 1, 54, 1, 44, 1, 74, 1, -1};
+
+  tof_reset();
+  tof_write(TOF_SLOT(0), tof_slot_word(0, 1, 1, 2), 0xF, 200);
+  tof_write(TOF_WINDOW(0), tof_window_word(-512, 3), 0xF, 202);
+  tof_write(TOF_CTRL, 1, 0xF, 204);
+
+  tof_strobe(1000, 0, TOF_GAMMA, 0);
+  tof_strobe(1020, 1, TOF_NEUTRON, 0);
+  tof_strobe(1040, 1, TOF_NEUTRON, 0);
+  tof_strobe(1050, 0, TOF_GAMMA, 0);
+  tof_strobe(1060, 0, TOF_GAMMA, 0);
+  tof_strobe(1070, 1, TOF_NEUTRON, 0);
+  tof_write(TOF_CTRL, 0, 0xF, 1100);
+  tof_until(1200);
+  tof_check_bins("later role", 0, slot0_bins);
+  CHECK_EQ("later role: pairs", cm_tof_pairs(0), 5);
+  CHECK_EQ("later role: counted", cm_tof_counted(0), 5);
+}
+
 // As run_samples, over edges first to last only
 static void tof_model_samples(const int *delay, uint32_t channels, int64_t first, int64_t last) {
   int64_t edge;
@@ -1976,6 +2003,7 @@ int main(void) {
   case_tof_saturation();
   case_tof_refusals();
   case_tof_bound();
+  case_tof_later_role();
   case_tof_model();
   case_tof_early();
   printf("%d checks, %d failures\n", checks, failures);
