@@ -888,13 +888,14 @@ bin array              RAM read at n + 2, sum at n + 4, RAM write at n + 5
 
 A stored event is its 13-bit release count and its 10-bit fine field, and c
 is never formed on its own. The pair stage forms T - T0 = 8 (r_b - r_a) +
-f_b - f_a - T0 modulo 2^16 in one sum, which is exact because both events
-are younger than the drop age, so the true value lies within +-33,767 units
-and every value outside the window reads as 2^14 or more. The window test
-masks bits 7 + W and up, and the bin is (T - T0) >> W. A stored event is
-dropped when its count equals the current count minus TOF_DROP_AGE (2,112),
-because no pair with an older event can fall inside a window and a 16-bit
-time would alias past 4,096 edges. The drop is not seen at the registers.
+f_b - f_a - T0 modulo 2^16 in one sum. Both events are younger than the drop
+age, so the true value lies in -33,639 to 33,767 units, and a negative value
+reads as 31,897 or more. A window is at most 2^14 units wide, so the window
+test, which masks bits 7 + w and up, is exact, and the bin is (T - T0) >> w.
+A stored event is dropped when its count equals the current count minus
+TOF_DROP_AGE (2,112), because no pair with an older event can fall inside a
+window and a 16-bit time would alias past 4,096 edges. The drop is not seen
+at the registers.
 
 Each slot's bins are a cm_bin_array of 128 x 32 that adds one per update,
 with the forwarding and saturation of section 5.5. The last update of a
@@ -936,7 +937,7 @@ cm_tree u_records           1       32 x 105       fakeregfile_32x46     3
 cm_hist u_bins              1       4096 x 24      fakeram7_2048x39      2
 cm_fab_stage u_samples      1       128 x 64       fakeregfile_128x64    1
 cm_msr_history u_ram        1       2048 x 35      fakeram7_2048x39      1
-cm_msr u_bins_* u_ram      2       64 x 48        fakeregfile_64x64     1
+cm_msr u_bins_* u_ram       2       64 x 48        fakeregfile_64x64     1
 cm_rel u_fine_ram           1       128 x 10       fakeregfile_128x64    1
 cm_tof_slot u_bins u_ram    8       128 x 32       fakeregfile_128x64    1
 ==========================  ======  =============  ====================  ======

@@ -367,11 +367,12 @@ Specification carries each fix (section 17).
 The plan of multi-class models was reviewed before its design work, by
 working ordinary multi-class decisions, limits, mode changes and the budgets
 through the plan and the released specification. The bank boundary at a swap
-between banks of different class counts and tree counts, the hand-over of the
-scores between back-to-back pulses at T_b = 1, T_b below n_b, ties, the score
-and margin ranges (65 x 2^15 < 2^22, |m| < 2^23) and the drain with the new
-bank registers held. The faults below were shown with a case, and the
-Comrie-PSD Interface Specification carries each fix (sections 8.1 and 17).
+between banks of different class counts and tree counts, the hand-over of
+the scores between back-to-back pulses at T_b = 1, T_b below n_b, ties, the
+score and margin ranges (65 x 2^15 < 2^22, the margin below 2^23 in
+magnitude) and the drain with the new bank registers held. The faults below
+were shown with a case, and the Comrie-PSD Interface Specification carries
+each fix (sections 8.1 and 17).
 
 .. list-table::
    :header-rows: 1
@@ -528,7 +529,7 @@ with a case, and the Comrie-PSD Interface Specification carries each fix
    * - 35
      - L = 4,095. A start event releases at u, the block goes idle, L = 800
        is written and a run starts. A stop event releasing at u + 900 pairs
-       with the stored start at T = 7,200 units (bin 56 at W = 7), although
+       with the stored start at T = 7,200 units (bin 56 at w = 7), although
        its true T is 33,560 units, outside every window.
      - medium
      - The stored events are emptied at every run start as well as when
@@ -557,7 +558,7 @@ with a case, and the Comrie-PSD Interface Specification carries each fix
        different f, every field equal to the model's), the fine-field proof
        and its checker
    * - 38
-     - T = 32, DT = 256 samples, W = 4, T0 = 2,000 units. A1 at edge 0
+     - T = 32, DT = 256 samples, w = 4, T0 = 2,000 units. A1 at edge 0
        (f = 64), A2 at 511 (f = 0), B at 512 (f = 0). (A1, B) has T = 4,032
        units, inside the window, but B pairs with A2 (T = 8, outside), so
        the plan's promise that a window inside the dead time counts every
