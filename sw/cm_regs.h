@@ -215,7 +215,8 @@
 #define CM_MSR_GATE_RESET          0x00400008u
 #define CM_MSR_DELAY_RESET         0x00000800u
 
-/* Edges from a run's end edge to IDLE, and from a clear to IDLE */
+/* Edges from a run's end edge to IDLE, and edges spent CLEARING after a
+ * clear */
 #define CM_MSR_DRAIN_EDGES         48u
 #define CM_MSR_CLEAR_EDGES         80u
 
@@ -296,7 +297,8 @@
 #define CM_TOF_SLOT_RESET(slot)    (0x00002110u + 0x22u * (unsigned)(slot))
 #define CM_TOF_WINDOW_RESET        0x00000000u
 
-/* Edges from ENABLE cleared to IDLE, and from a clear to IDLE */
+/* Edges spent DRAINING after pairing is turned off, and CLEARING after a
+ * clear */
 #define CM_TOF_DRAIN_EDGES         16u
 #define CM_TOF_CLEAR_EDGES         136u
 
