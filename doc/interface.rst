@@ -2125,8 +2125,8 @@ and a pair outside the window is not counted. Both window ends lie within
 +-16,384 units (+-2,048 cycles), that is T0 >= -16,384 and T0 + 128 x 2^w
 <= 16,384. The bins span 30 ns at w = 0 and 3.84 us at w = 7.
 
-Every pair of a start and a stop event whose T lies inside the window is
-counted exactly once when
+Every pair of a start and a stop event of one run and one pairing period
+whose T lies inside the window is counted exactly once when
 
     T0 > -E   and   T0 + 128 x 2^w <= E,   E = 8 (2 DT_min - 1) - S
 
