@@ -324,15 +324,11 @@ module cm_tb;
   end
 
   // Fine fields received by the time-of-flight unit, sampled at each edge as
-  // the strobes are. The netlist keeps no such port, so at gate level they
-  // stay unknown and a test that compares them fails.
+  // the strobes are. Synthesis keeps the hierarchy of cm_tof, so the netlist
+  // has the same port, as one flat vector of the same width.
   logic [NUM_CHANNELS-1:0][FINE_W-1:0] tof_fine_seen;
 
-`ifndef GATE_LEVEL
   always @(posedge clk) tof_fine_seen <= u_dut.u_tof.rel_tof_fine_i;
-`else
-  initial tof_fine_seen = 'x;
-`endif
 
   // rst_ni starts high and falls before the first edge, so that a reset
   // asserted at time 0 is seen as an edge from a random start state too
