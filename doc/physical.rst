@@ -187,14 +187,14 @@ cm_tof      8                   equivalent
 The check runs in mode replace with registers free, so a register may be
 merged, copied or moved by synthesis and the router.
 
-make gate was not run on the RTL of the time-of-flight unit. Its results
-below are those of the tree before it. It synthesizes cm_top (make synth)
-and runs three tests on its netlist
+make gate synthesizes cm_top (make synth) and runs seven tests on its netlist
 in the second simulator, with the ASAP7 cell models and the macro models of
 dv/gate. Every register and memory word starts unknown. The testbench is
 built with GATE_LEVEL defined, which drops its probe of the feature context
-depth, because the netlist has no such signal. The results are listed in the
-following table.
+depth, because the netlist has no such signal. The fine fields at the input
+of cm_tof are taken from the same port of the netlist, because synthesis
+keeps the hierarchy of cm_tof. The results are listed in the following
+table.
 
 ==========================  ==================================================  ======
 Test                        Checks                                              Result
@@ -208,13 +208,38 @@ gate_capture_windows        waveform windows of one pair through the capture    
 gate_reset_x                in reset, every control output known and low; for   pass
                             512 cycles after reset and through one register
                             read, every control output known
+gate_tof_edges              every phase of tof_edges on eight slots, with       pass
+                            same-edge and earlier-event pairs, every fine field
+                            at the input of cm_tof, every bin of every slot
+                            read against the model after each phase, and
+                            TOF_STATUS read through each clear sweep
+gate_tof_registers          every refusal of the time-of-flight registers at    pass
+                            each edge of the drain and of the clear sweep,
+                            TOF_STATUS at those edges, and bin reads while
+                            pairs are formed
+gate_tof_reset              pairing from the end of the reset sweep, a reset    pass
+                            while pairing under traffic, and every bin against
+                            the model after each
+gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass
+                            slots, every bin against the model and the peaks
+                            against the flight times
 ==========================  ==================================================  ======
 
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
-models do, so the netlist is held to the same rule. make gate took 1.5
-minutes, synthesis included.
+models do, so the netlist is held to the same rule. make gate took
+8.3 minutes, synthesis included, with two tests at a time on a shared
+8-core machine with a load average of 10 to 12. The longest tests were
+gate_tof_edges (3.0 minutes) and gate_tof_sustained (3.0 minutes).
+
+The other tests of the time-of-flight unit count no bin of slot 0 past 1. A
+netlist with bit 1 of the write data of slot 0's bin macro tied low passed
+gate_tof_edges, gate_tof_registers and gate_tof_reset, and failed
+gate_tof_sustained, whose peak bins of slot 0 read 0 and 1 where the model
+held 12 and 27. The test list of make test runs tof_reset from a random
+start state, but on the netlist that start ran far too slowly, so
+gate_tof_reset starts from unknown values like every other gate-level test.
 
 6 Limits
 ========
