@@ -14,13 +14,13 @@ else arm, a case item, or a side of a conditional operator. Verilator records
 these as line points marked if, elsif, else or case, and as branch points.
 
 Only files under rtl/ are counted. A unit of only instances and continuous
-assignments has no point. A cover point that the design cannot reach is
-waived in the control file with its reason, and is reported as waived rather
-than hit. The report fails when the database is missing or unreadable, when
-any other unit of the unit lists or a cover group has no point in it, when an
-exclusion or waiver has no reason, when a figure is under the target, when a
-cover point was missed, and when a waived cover point was hit or is not in the
-database.
+assignments has no point. A cover point that the design cannot reach is waived
+in the control file with its reason, and is reported as waived rather than
+hit. The report fails when the database is missing or unreadable, when any
+other unit of the unit lists or a cover group has no point in it, when a cover
+group of the testbench is missing from the list, when an exclusion or waiver
+has no reason, when a figure is under the target, when a cover point was
+missed, and when a waived cover point was hit or is not in the database.
 """
 
 import argparse
@@ -311,7 +311,9 @@ def main():
                 status = "MISSED"
                 missed += 1
             print(f"  {full:<48} {status}")
-    total_bins = sum(len(value) for value in bins.values())
+    for group in sorted(set(bins) - set(COVER_GROUPS)):
+        failures.append(f"cover group {group}: in the database but not in the cover point list")
+    total_bins = sum(len(bins[group]) for group in COVER_GROUPS if group in bins)
     print(f"{total_bins - missed - waived_count} of {total_bins} cover points hit, "
           f"{waived_count} waived, {missed} missed")
     if missed:
