@@ -1377,6 +1377,7 @@ module cm_tb_test
     TEST_TOF_REGISTERS,
     TEST_TOF_SATURATION,
     TEST_TOF_RESET,
+    TEST_TOF_AGES,
     TEST_NONE
   } test_e;
 
@@ -1448,6 +1449,7 @@ module cm_tb_test
       "tof_registers":            return TEST_TOF_REGISTERS;
       "tof_saturation":           return TEST_TOF_SATURATION;
       "tof_reset":                return TEST_TOF_RESET;
+      "tof_ages":                 return TEST_TOF_AGES;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1827,6 +1829,12 @@ module cm_tb_test
   initial begin : p_tof_reset
     wait (run_test == TEST_TOF_RESET);
     tof_reset();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_ages
+    wait (run_test == TEST_TOF_AGES);
+    tof_ages();
     run_done = 1'b1;
   end
 

@@ -1787,6 +1787,92 @@
   endtask
 
   // ==========================================================================
+  // Stored events past the reach
+  // ==========================================================================
+  // Slow rises with a late CFD level on channel 0 and an early one on
+  // channel 1 put channel 1's crossing some tens of units before channel
+  // 0's, so a stop on 1 more than 2,048 edges after a start on 0 still lies
+  // inside a window ending at +16,384 units, and slot 1 takes the same pair
+  // with the roles swapped. Channel 2 then stops exactly the unit's drop age
+  // after a start on 0, and a stop on 1 one turn of the 16-bit time after a
+  // start on 0 would fall inside slot 3's window if the start were kept.
+  task automatic tof_ages();
+    longint difference;
+    longint reach;
+    longint drop;
+    longint alias_flight;
+    longint start_edge;
+    longint stop_edge;
+    longint drop_edge;
+    longint alias_edge;
+    string  label;
+    label = "tof_ages";
+    tof_active = 1'b1;
+    boot();
+    generator_defaults();
+    pg_set(-1, "noise_rms", 0.0);
+    pg_set(-1, "tau_rise", 2.0);
+    pg_set(-1, "tau_fast", 6.0);
+    pg_set(-1, "slow_gamma", 0.0);
+    pg_set(-1, "slow_neutron", 0.0);
+    enable_channels(16'h0007);
+    cm_tb.u_apb.write(ch_reg(0, CH_GATE1), 'hF000_1810);
+    cm_tb.u_apb.write(ch_reg(1, CH_GATE1), 'h1000_1810);
+    tof_block_begin("model_one_tree.apb", "", 16'hAAAA, 0, 1'b0);
+    tof_calibrate(16'h0007, 2000.0, label);
+    if (tof_parity(2) != tof_parity(0)) tb_error($sformatf("%s: channels 0 and 2 strobe on edges of different parity", label));
+
+    // Largest age of the stop that keeps T inside the window
+    difference = longint'(tof_std_fine[1]) - longint'(tof_std_fine[0]);
+    reach      = (TOF_WINDOW_REACH - 1 - difference) / 8;
+    if ((reach & 1) != (longint'(tof_parity(1)) ^ longint'(tof_parity(0)))) reach--;
+    drop = longint'(TOF_DROP_AGE);
+    tb_note($sformatf("%s: fine fields %0d and %0d, stop %0d edges after the start at T %0d units",
+                      label, tof_std_fine[0], tof_std_fine[1], reach, 8 * reach + difference));
+    if (reach <= TOF_WINDOW_REACH / 8) begin
+      tb_error($sformatf("%s: fine fields %0d and %0d are too close for a pair past the reach", label,
+                         tof_std_fine[0], tof_std_fine[1]));
+    end
+
+    tof_plan_slot   = '{default: tof_slot_word(0, 1, 'hF, 'hF, 1'b0)};
+    tof_plan_window = '{default: 0};
+    tof_plan_slot[0]   = tof_slot_word(0, 1, 'hF, 'hF, 1'b1);
+    tof_plan_window[0] = tof_window_word(0, 7);
+    tof_plan_slot[1]   = tof_slot_word(1, 0, 'hF, 'hF, 1'b1);
+    tof_plan_window[1] = tof_window_word(-TOF_WINDOW_REACH, 7);
+    tof_plan_slot[2]   = tof_slot_word(0, 2, 'hF, 'hF, 1'b1);
+    tof_plan_window[2] = tof_window_word(0, 7);
+    tof_plan_slot[3]   = tof_slot_word(0, 1, 'hF, 'hF, 1'b1);
+    tof_plan_window[3] = tof_window_word(-1024, 4);
+    tof_plan_slot[4]   = tof_slot_word(2, 0, 'hF, 'hF, 1'b1);
+    tof_plan_window[4] = tof_window_word(-TOF_WINDOW_REACH, 7);
+    tof_phase_begin(label);
+
+    // Past the reach, at the drop age, and one turn of the 16-bit time
+    start_edge = tof_align(0, tof_ahead(200));
+    stop_edge  = start_edge + reach;
+    drop_edge  = tof_align(0, stop_edge + 2400);
+    alias_edge = tof_align(0, drop_edge + drop + 2400);
+    alias_flight = 8 * (tof_align(1, alias_edge + 8192) - alias_edge) + difference;
+    tof_strobe_at(0, start_edge, 2000.0);
+    tof_strobe_at(1, stop_edge, 2000.0);
+    tof_strobe_at(0, drop_edge, 2000.0);
+    tof_strobe_at(2, drop_edge + drop, 2000.0);
+    tof_strobe_at(0, alias_edge, 2000.0);
+    tof_strobe_at(1, tof_align(1, alias_edge + 8192), 2000.0);
+    tb_note($sformatf("%s: starts at edges %0d, %0d and %0d; the last stop at T %0d units, %0d in 16 bits",
+                      label, start_edge, drop_edge, alias_edge, alias_flight,
+                      longint'($signed(16'(alias_flight)))));
+    tof_phase_end(label, tof_align(1, alias_edge + 8192));
+    tof_expect_sum(label, 0, 1);
+    tof_expect_bin(label, 0, 8 * reach + difference, 1);
+    tof_expect_sum(label, 1, 1);
+    tof_expect_bin(label, 1, -8 * reach - difference, 1);
+    for (int s = 2; s <= 4; s++) tof_expect_sum(label, s, 0);
+    stop_run(label, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Saturation
   // ==========================================================================
   // A bin is brought close to 2^32 - 1 in the block's bin memory and in the
