@@ -1529,6 +1529,42 @@
     // queue drops; each drop must be counted
     host_stop();
     stop_run(label, 1'b1);
+    tof_deep_queues({label, " deep queues"});
+  endtask
+
+  // At L = 1,024 the dead time is 64 samples and a decision waits about 800
+  // edges for its release, so every channel has several decisions queued
+  // behind the one it releases, and all sixteen release on the same edges
+  task automatic tof_deep_queues(input string label);
+    int unsigned dead;
+    int unsigned widest;
+    longint      checked;
+    cm_tb.u_apb.write(REG_LATENCY, 1024);
+    latency = 1024;
+    wait_calc();
+    widest = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      cm_tb.u_apb.read_ok(ch_reg(ch, CH_DEAD_TIME_EFF), dead);
+      if (dead > widest) widest = dead;
+    end
+    dead = widest;
+    tb_note($sformatf("%s: L %0d, DT %0d samples", label, latency, dead));
+    tof_start_run(label);
+    samples(80);
+    tof_phase_begin(label);
+    checked = tof_fine_checked;
+    for (int index = 0; index < 12; index++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        fire(ch, 1.0 + index * (real'(dead) + 0.25), 1500.0 + 350.0 * ((ch + 2 * index) % 5), 0);
+      end
+    end
+    samples(12 * (int'(dead) + 1) + latency / 2 + 200);
+    tof_phase_end(label, tb_edge);
+    tb_note($sformatf("%s: %0d fine fields compared at the unit's input", label, tof_fine_checked - checked));
+    if (tof_fine_checked - checked < 16 * 12) begin
+      tb_error($sformatf("%s: only %0d fine fields compared", label, tof_fine_checked - checked));
+    end
+    stop_run(label, 1'b1);
   endtask
 
   // ==========================================================================
