@@ -40,8 +40,9 @@ module cm_rel_fine_checker
   // ==========================================================================
   // Offered decision
   // ==========================================================================
-  // A decision whose release lies R to 4,095 edges ahead of the counter is
-  // queued. Any other is late and dropped.
+  // A decision whose release lies R to 4,095 edges after the edge that loaded
+  // it is queued. Any other is late and dropped. The decision was loaded one
+  // edge before the counter value seen with it.
   logic [  CHAN_W-1:0] offer_channel;
   logic [ STAMP_W-1:0] offer_time;
   logic [ STAMP_W-1:0] offer_lead;
@@ -50,7 +51,7 @@ module cm_rel_fine_checker
 
   assign offer_channel = CHAN_W'(tree_rel_decision_i.pulse.channel);
   assign offer_time    = tree_rel_decision_i.pulse.stamp + STAMP_W'(regs_rel_global_i.latency);
-  assign offer_lead    = offer_time - time_rel_cycle_i;
+  assign offer_lead    = offer_time - time_rel_cycle_i + STAMP_W'(1);
   assign offer_fine    = {tree_rel_decision_i.pulse.cfd_offset,
                           tree_rel_decision_i.pulse.time_stamp[FRAC_W-1:0]};
   assign offer_queued  = tree_rel_decision_i.valid && offer_lead >= STAMP_W'(RELEASE_SETUP) &&
@@ -101,7 +102,7 @@ module cm_rel_fine_checker
         count_q <= remaining + COUNT_W'(push && room);
         if (push) begin
           last_live_q <= 1'b1;
-        end else if (time_rel_cycle_i == last_time_q + STAMP_W'(SPACING - RELEASE_SETUP)) begin
+        end else if (time_rel_cycle_i == last_time_q + STAMP_W'(SPACING - RELEASE_SETUP + 1)) begin
           last_live_q <= 1'b0;
         end
       end
