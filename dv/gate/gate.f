@@ -24,6 +24,7 @@ dv/tb/cm_tb_wave.sv
 +incdir+dv/tb
 dv/tb/cm_tb_test.sv
 dv/tb/cm_tb_cover.sv
+dv/tb/cm_tb_cover_tof.sv
 dv/tb/cm_tb.sv
 dv/model/cm_model.c
 dv/model/cm_model_msr.c

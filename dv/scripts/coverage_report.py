@@ -31,7 +31,7 @@ from collections import defaultdict
 from pathlib import Path
 
 BRANCH_MARKS = {"if", "elsif", "else", "case"}
-COVER_FILES = ("dv/tb/cm_tb_cover.sv", "dv/checkers/cm_msr_checker.sv")
+COVER_FILES = ("dv/tb/cm_tb_cover.sv", "dv/tb/cm_tb_cover_tof.sv", "dv/checkers/cm_msr_checker.sv")
 COVER_GROUPS = ("cg_class", "cg_release", "cg_node", "cg_ratio", "cg_trees", "cg_ring_wrap",
                 "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm", "cg_multiclass",
                 "cg_msr", "cg_msr_taps", "cg_tof")
