@@ -8,13 +8,14 @@
 module cm_formal_rel
   import cm_pkg::*;
 #(
-    parameter int unsigned NUM_CHAN    = 4,
-    parameter int unsigned QUEUE_DEPTH = 4,
-    parameter int unsigned LIFE_MAX    = 4095,
-    parameter int unsigned SPACING     = 17,
-    parameter int unsigned LEAD_SPREAD = 4095,
-    parameter int unsigned CHAN_W      = $clog2(NUM_CHAN),
-    parameter int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1) + 1
+    parameter int unsigned NUM_CHAN      = 4,
+    parameter int unsigned QUEUE_DEPTH   = 4,
+    parameter int unsigned LIFE_MAX      = 4094,
+    parameter int unsigned SPACING       = 17,
+    parameter int unsigned CHAN_W        = $clog2(NUM_CHAN),
+    parameter int unsigned COUNT_W       = $clog2(QUEUE_DEPTH + 1) + 1,
+    parameter int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
+    parameter int unsigned SLOT_W        = $clog2(QUEUE_DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,7 +23,6 @@ module cm_formal_rel
     input logic      [  STAMP_W-1:0] cycle_i,
     input logic      [LATENCY_W-1:0] latency_i,
     input logic      [   CHAN_W-1:0] watch_channel_i,
-    input logic      [NUM_CHAN-1:0][STAMP_W-1:0] lead_base_i,
     input logic                      watch_pick_i,
     input decision_t                 tree_rel_decision_i,
 
@@ -30,7 +30,25 @@ module cm_formal_rel
     input logic [NUM_CHAN-1:0]             rel_out_gamma_i,
     input logic [NUM_CHAN-1:0]             rel_out_pileup_i,
     input logic [NUM_CHAN-1:0]             rel_out_saturated_i,
-    input logic [NUM_CHAN-1:0][FINE_W-1:0] rel_tof_fine_i
+    input logic [NUM_CHAN-1:0][FINE_W-1:0] rel_tof_fine_i,
+
+    // State of the release stage, read by the state invariants
+    input logic   [NUM_CHAN-1:0][QUEUE_COUNT_W-1:0]                queue_count_i,
+    input logic   [NUM_CHAN-1:0]                                   queue_ready_i,
+    input logic   [NUM_CHAN-1:0]                                   queue_head_valid_i,
+    input logic   [NUM_CHAN-1:0][       SLOT_W-1:0]                queue_read_ptr_i,
+    input logic   [NUM_CHAN-1:0][       SLOT_W-1:0]                queue_write_ptr_i,
+    input logic   [NUM_CHAN-1:0][  QUEUE_DEPTH-1:0][STAMP_W-1:0]   queue_time_i,
+    input class_e [NUM_CHAN-1:0][  QUEUE_DEPTH-1:0]                queue_class_i,
+    input logic   [NUM_CHAN-1:0][       FINE_W-1:0]                head_fine_i,
+    input logic   [NUM_CHAN-1:0][       FINE_W-1:0]                second_fine_i,
+    input logic   [NUM_CHAN-1:0][       SLOT_W-1:0]                ram_read_slot_i,
+    input logic   [NUM_CHAN-1:0][       SLOT_W-1:0]                ram_write_slot_i,
+    input logic   [NUM_CHAN-1:0]                                   refill_wait_i,
+    input logic                                                    refill_valid_i,
+    input logic   [       CHAN_W-1:0]                              refill_channel_i,
+    input logic   [NUM_CHAN*QUEUE_DEPTH-1:0][FINE_W-1:0]           ram_word_i,
+    input logic   [       FINE_W-1:0]                              ram_rdata_i
 );
 
   localparam logic [STAMP_W-1:0] HALF = STAMP_W'(1 << (STAMP_W - 1));
@@ -38,37 +56,31 @@ module cm_formal_rel
   // ==========================================================================
   // Offered decision
   // ==========================================================================
-  // A decision is on time when its release lies R to 4,095 edges ahead of
-  // the counter. Any other is late. The block makes none, because of L_min,
-  // and the environment offers none.
+  // The lead of a decision is the distance of its release from the counter
+  // seen with it. cm_rel takes the decision as presented one edge before
+  // that value, so it is on time when its release lies R to 4,095 edges after
+  // that edge, a lead of R - 1 to 4,094. Any other is late. The block makes
+  // none, because of L_min, and the environment offers none.
   logic [  CHAN_W-1:0] offer_channel;
   logic [ STAMP_W-1:0] offer_time;
   logic [ STAMP_W-1:0] offer_lead;
+  logic [ STAMP_W-1:0] offer_distance;
   logic [  FINE_W-1:0] offer_fine;
   logic                offer_late;
   logic [NUM_CHAN-1:0] offer_push;
 
-  assign offer_channel = CHAN_W'(tree_rel_decision_i.pulse.channel);
-  assign offer_time    = tree_rel_decision_i.pulse.stamp + STAMP_W'(latency_i);
-  assign offer_lead    = offer_time - cycle_i;
-  assign offer_fine    = {tree_rel_decision_i.pulse.cfd_offset,
-                          tree_rel_decision_i.pulse.time_stamp[FRAC_W-1:0]};
-  assign offer_late    = offer_lead < STAMP_W'(RELEASE_SETUP) || offer_lead >= HALF;
+  assign offer_channel  = CHAN_W'(tree_rel_decision_i.pulse.channel);
+  assign offer_time     = tree_rel_decision_i.pulse.stamp + STAMP_W'(latency_i);
+  assign offer_lead     = offer_time - cycle_i;
+  assign offer_distance = offer_lead + STAMP_W'(1);
+  assign offer_fine     = {tree_rel_decision_i.pulse.cfd_offset,
+                           tree_rel_decision_i.pulse.time_stamp[FRAC_W-1:0]};
+  assign offer_late     = offer_distance < STAMP_W'(RELEASE_SETUP) || offer_distance >= HALF;
 
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_offer
     assign offer_push[ch] = tree_rel_decision_i.valid && !offer_late &&
                             offer_channel == CHAN_W'(ch);
   end
-
-  // The edges from a decision to its release vary by the engine wait and the
-  // port age only, so the leads of one channel lie within LEAD_SPREAD below
-  // a base of that channel
-  logic [STAMP_W-1:0] offer_base;
-  logic               offer_in_window;
-
-  assign offer_base      = lead_base_i[offer_channel];
-  assign offer_in_window = offer_lead <= offer_base &&
-                           32'(offer_lead) + LEAD_SPREAD >= 32'(offer_base);
 
   // ==========================================================================
   // Strobes
@@ -128,16 +140,22 @@ module cm_formal_rel
   // Queued decisions per channel
   // ==========================================================================
   // flight counts the queued decisions of a channel that have not strobed,
-  // so a strobe with none in flight is one that no decision asked for
+  // so a strobe with none in flight is one that no decision asked for. The
+  // watched channel has a count of its own, which keeps the other counts,
+  // read only by covers, out of the proof.
   logic [NUM_CHAN-1:0][COUNT_W-1:0] flight_q;
+  logic [ COUNT_W-1:0]              watch_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flight_q <= '0;
+      flight_q       <= '0;
+      watch_flight_q <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CHAN; ch++) begin
         flight_q[ch] <= flight_q[ch] + COUNT_W'(offer_push[ch]) - COUNT_W'(strobe[ch]);
       end
+      watch_flight_q <= watch_flight_q + COUNT_W'(offer_push[watch_channel_i]) -
+                        COUNT_W'(strobe[watch_channel_i]);
     end
   end
 
@@ -171,7 +189,7 @@ module cm_formal_rel
       ahead_q <= '0;
     end else if (watch_load) begin
       watch_q <= 1'b1;
-      ahead_q <= flight_q[watch_channel_i] - COUNT_W'(watch_strobe);
+      ahead_q <= watch_flight_q - COUNT_W'(watch_strobe);
     end else if (watch_q) begin
       if (watch_done) watch_q <= 1'b0;
       ahead_q <= ahead_q - COUNT_W'(watch_behind);
@@ -186,20 +204,36 @@ module cm_formal_rel
     end
   end
 
+  // The place of the watched decision in its queue is taken in the cycle
+  // after it is pushed, when a pop at the push edge has been counted. Places
+  // 2 and up are those whose field is pushed into the RAM.
+  logic                watch_new_q;
+  logic [COUNT_W-1:0]  watch_place_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_new_q <= 1'b0;
+    end else begin
+      watch_new_q <= watch_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (watch_new_q) watch_place_q <= ahead_q - COUNT_W'(watch_strobe);
+  end
+
   // ==========================================================================
   // Checked conditions
   // ==========================================================================
-  // asked: no strobe on a channel without a queued decision.
+  // asked: no strobe on the watched channel without a queued decision.
   // watch_own: the strobe with none ahead is the watched decision's, at its
   // release edge, on one class line, with its class and fine field.
   // watch_kept: at that edge the watched decision strobes with none ahead.
-  logic [NUM_CHAN-1:0] asked;
-  logic                watch_own;
-  logic                watch_kept;
+  logic asked;
+  logic watch_own;
+  logic watch_kept;
 
-  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_asked
-    assign asked[ch] = !strobe[ch] || (flight_q[ch] != '0 && strobe_single[ch]);
-  end
+  assign asked = !watch_strobe || (watch_flight_q != '0 && strobe_single[watch_channel_i]);
 
   assign watch_own  = !watch_done ||
                       (cycle_i == watch_time_q && strobe_single[watch_channel_i] &&
@@ -215,16 +249,19 @@ module cm_formal_rel
   logic                all_refill;
   logic                push_at_release;
   logic                wrap_release;
+  logic                watch_third;
+  logic                watch_fourth;
 
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_deep
     assign deep_release[ch] = strobe[ch] && 32'(flight_q[ch]) >= 3;
   end
 
+  // A full queue holds QUEUE_DEPTH decisions that have not strobed
   always_comb begin
     queue_full      = 1'b0;
     push_at_release = 1'b0;
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
-      if (offer_push[ch] && 32'(flight_q[ch]) - 32'(strobe[ch]) + 1 == QUEUE_DEPTH) queue_full = 1'b1;
+      if (32'(flight_q[ch]) - 32'(strobe[ch]) == QUEUE_DEPTH) queue_full = 1'b1;
       if (offer_push[ch] && strobe[ch]) push_at_release = 1'b1;
     end
   end
@@ -232,20 +269,148 @@ module cm_formal_rel
   assign all_refill   = &deep_release;
   assign wrap_release = watch_done && cycle_i < STAMP_W'(32);
 
+  // The watched decision released after it was pushed to the third or
+  // fourth place, whose field goes through the RAM
+  assign watch_third  = watch_done && watch_place_q == COUNT_W'(2);
+  assign watch_fourth = watch_done && watch_place_q == COUNT_W'(3);
+
+  // ==========================================================================
+  // First edge after reset
+  // ==========================================================================
+  // The queues take no decision in the first cycle after reset, and the
+  // environment offers none there
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // State of the watched queue
+  // ==========================================================================
+  // The entries of the watched channel's queue by place, oldest first, with
+  // the distance of each release from the counter, and where the field of
+  // each place is kept. Places 0 and 1 are in the head and second flops.
+  // While a refill of the channel waits for its read, place 1 and every
+  // later place are still in the RAM from the read slot on. In the cycle
+  // after its read, place 1 is in the RAM output.
+  logic   [QUEUE_COUNT_W-1:0]                held;
+  logic   [  QUEUE_DEPTH-1:0][STAMP_W-1:0]   held_time;
+  logic   [  QUEUE_DEPTH-1:0][STAMP_W-1:0]   held_lead;
+  class_e [  QUEUE_DEPTH-1:0]                held_class;
+  logic   [  QUEUE_DEPTH-1:0][ FINE_W-1:0]   held_fine;
+  logic                                      refill_waiting;
+  logic                                      refill_reading;
+  logic   [       SLOT_W-1:0]                store_fill;
+  logic   [       CHAN_W-1:0]                refill_turns;
+
+  assign held           = queue_count_i[watch_channel_i];
+  assign refill_waiting = refill_wait_i[watch_channel_i];
+  assign refill_reading = refill_valid_i && refill_channel_i == watch_channel_i;
+  assign refill_turns   = watch_channel_i - refill_channel_i - CHAN_W'(1);
+
+  for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : g_place
+    logic [SLOT_W-1:0] entry_slot;
+    logic [SLOT_W-1:0] ram_slot;
+
+    assign entry_slot        = queue_read_ptr_i[watch_channel_i] + SLOT_W'(place);
+    assign held_time[place]  = queue_time_i[watch_channel_i][entry_slot];
+    assign held_class[place] = queue_class_i[watch_channel_i][entry_slot];
+    assign held_lead[place]  = held_time[place] - cycle_i;
+    assign ram_slot          = ram_read_slot_i[watch_channel_i] + SLOT_W'(place) -
+                               SLOT_W'(refill_waiting ? 1 : 2);
+
+    if (place == 0) begin : g_head
+      assign held_fine[place] = head_fine_i[watch_channel_i];
+    end else if (place == 1) begin : g_second
+      assign held_fine[place] = refill_waiting ? ram_word_i[{watch_channel_i, ram_slot}] :
+                                refill_reading ? ram_rdata_i : second_fine_i[watch_channel_i];
+    end else begin : g_ram
+      assign held_fine[place] = ram_word_i[{watch_channel_i, ram_slot}];
+    end
+  end
+
+  // The RAM holds the fields of places 2 and up, and also place 1 while a
+  // refill waits
+  always_comb begin
+    store_fill = '0;
+    if (refill_waiting) store_fill = SLOT_W'(held - 1'b1);
+    else if (refill_reading || 32'(held) > 2) store_fill = SLOT_W'(held - 2'd2);
+  end
+
+  // ==========================================================================
+  // State invariants
+  // ==========================================================================
+  // The invariants hold in every state that reset reaches and make the
+  // induction of the proof close. A refill waits at most refill_turns more
+  // edges for its read, because every edge grants one request in round-robin
+  // order. The head is therefore at least that far from its release.
+  logic [QUEUE_DEPTH-1:0] held_ahead;
+  logic [QUEUE_DEPTH-1:0] held_spaced;
+  logic                   state_shape;
+  logic                   state_flight;
+  logic                   state_tail;
+  logic                   state_store;
+  logic                   state_refill;
+  logic                   state_watch;
+  logic [COUNT_W-1:0]     watch_at;
+
+  for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : g_held
+    assign held_ahead[place] = place >= 32'(held) ||
+                               (held_lead[place] != '0 && 32'(held_lead[place]) < LIFE_MAX);
+    if (place + 1 < QUEUE_DEPTH) begin : g_next
+      assign held_spaced[place] = place + 1 >= 32'(held) ||
+                                  32'(held_lead[place+1]) >= 32'(held_lead[place]) + SPACING;
+    end else begin : g_last
+      assign held_spaced[place] = 1'b1;
+    end
+  end
+
+  assign state_shape  = 32'(held) <= QUEUE_DEPTH &&
+                        (queue_ready_i[watch_channel_i] == (32'(held) != QUEUE_DEPTH) || !settled_q) &&
+                        queue_head_valid_i[watch_channel_i] == (held != '0) &&
+                        SLOT_W'(queue_write_ptr_i[watch_channel_i] - queue_read_ptr_i[watch_channel_i]) ==
+                        SLOT_W'(held) && strobe_single[watch_channel_i] &&
+                        (settled_q || (held == '0 && !watch_strobe && !watch_q &&
+                                       !refill_waiting && !refill_reading));
+  assign state_flight = watch_flight_q == COUNT_W'(held) + COUNT_W'(watch_strobe);
+  assign state_tail   = held == '0 ||
+                        (tail_live_q[watch_channel_i] &&
+                         tail_time_q[watch_channel_i] == held_time[SLOT_W'(held-1'b1)]);
+  assign state_store  = SLOT_W'(ram_write_slot_i[watch_channel_i] - ram_read_slot_i[watch_channel_i]) ==
+                        store_fill;
+  assign state_refill = !(refill_waiting && refill_reading) &&
+                        (!(refill_waiting || refill_reading) || 32'(held) >= 2) &&
+                        (!refill_waiting || 32'(held_lead[0]) >= 32'(refill_turns) + 3) &&
+                        (!refill_reading || 32'(held_lead[0]) >= 2);
+
+  // A watched decision not yet strobing is in its queue, at the place given
+  // by the decisions ahead of it that have not strobed
+  assign watch_at    = ahead_q - COUNT_W'(watch_strobe);
+  assign state_watch = !watch_q || watch_done ||
+                       (ahead_q >= COUNT_W'(watch_strobe) && watch_at < COUNT_W'(held) &&
+                        held_time[SLOT_W'(watch_at)] == watch_time_q &&
+                        held_class[SLOT_W'(watch_at)] == watch_class_q &&
+                        held_fine[SLOT_W'(watch_at)] == watch_fine_q);
+
 `ifdef FORMAL
   // ==========================================================================
   // Proof environment
   // ==========================================================================
   // Reset is asserted in the first cycle only, and the counter steps by one
-  // from its start value. L, the watched channel and the lead bases are
-  // stable. The first decision comes at the second edge after reset, because
-  // the release stage takes none at the first edge and the engine of the
-  // block presents none for many edges after reset. A decision is on time,
-  // its lead lies within its channel's window and is at most LIFE_MAX and L,
-  // and its release follows the last of its channel by SPACING or more. That
-  // spacing keeps a queue within QUEUE_DEPTH entries, so no overflow is
-  // assumed separately.
-  if (LIFE_MAX >= SPACING * QUEUE_DEPTH) begin : g_life_check
+  // from its start value. L and the watched channel are stable. The first
+  // decision comes at the second edge after reset, because the release stage
+  // takes none at the first edge and the engine of the block presents none
+  // for many edges after reset. A decision is on time, its lead is at most
+  // LIFE_MAX and L, and its release follows the last of its channel by
+  // SPACING or more. That spacing keeps a queue within QUEUE_DEPTH entries,
+  // since a push into a full queue would need a lead of at least
+  // SPACING * QUEUE_DEPTH + 1, so no overflow is assumed separately.
+  if (LIFE_MAX > SPACING * QUEUE_DEPTH) begin : g_life_check
     $error("LIFE_MAX %0d lets a queue hold more than %0d entries", LIFE_MAX, QUEUE_DEPTH);
   end
 
@@ -254,12 +419,10 @@ module cm_formal_rel
   logic [LATENCY_W-1:0] latency_q;
   logic [   CHAN_W-1:0] watch_channel_q;
   logic [  STAMP_W-1:0] cycle_q;
-  logic [ NUM_CHAN-1:0][STAMP_W-1:0] lead_base_q;
 
   always_ff @(posedge clk_i) begin
     first_q         <= 1'b0;
     stepping_q      <= !first_q;
-    lead_base_q     <= lead_base_i;
     latency_q       <= latency_i;
     watch_channel_q <= watch_channel_i;
     cycle_q         <= cycle_i;
@@ -270,20 +433,20 @@ module cm_formal_rel
     if (!first_q) begin
       assume (latency_i == latency_q);
       assume (watch_channel_i == watch_channel_q);
-      assume (lead_base_i == lead_base_q);
-    end
-    for (int ch = 0; ch < NUM_CHAN; ch++) begin
-      assume (32'(lead_base_i[ch]) <= LIFE_MAX && lead_base_i[ch] >= STAMP_W'(RELEASE_SETUP));
     end
     if (stepping_q) assume (cycle_i == cycle_q + 1'b1);
     assume (32'(latency_i) >= LIFE_MAX);
     assume (32'(watch_channel_i) < NUM_CHAN);
-    if (!stepping_q) assume (!tree_rel_decision_i.valid);
+    if (!settled_q) assume (!tree_rel_decision_i.valid);
     if (tree_rel_decision_i.valid) begin
       assume (32'(tree_rel_decision_i.pulse.channel) < NUM_CHAN);
+`ifdef COVER_FOCUS
+      // A cover of one queue needs no other decisions, and a state reached
+      // with fewer decisions is reached in the full environment
+      assume (offer_channel == watch_channel_i);
+`endif
       assume (!offer_late);
       assume (32'(offer_lead) <= LIFE_MAX && offer_lead <= STAMP_W'(latency_i));
-      assume (offer_in_window);
       assume (spaced[offer_channel]);
     end
   end
@@ -292,11 +455,34 @@ module cm_formal_rel
   // Proved properties
   // ==========================================================================
   ap_asked :
-  assert property (@(posedge clk_i) !rst_ni || asked[watch_channel_i]);
+  assert property (@(posedge clk_i) !rst_ni || asked);
   ap_watch_own :
   assert property (@(posedge clk_i) !rst_ni || watch_own);
   ap_watch_kept :
   assert property (@(posedge clk_i) !rst_ni || watch_kept);
+
+  // ==========================================================================
+  // Induction strengthening
+  // ==========================================================================
+  for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : g_ah_place
+    ah_held_ahead :
+    assert property (@(posedge clk_i) !rst_ni || held_ahead[place]);
+    ah_held_spaced :
+    assert property (@(posedge clk_i) !rst_ni || held_spaced[place]);
+  end
+
+  ah_shape :
+  assert property (@(posedge clk_i) !rst_ni || state_shape);
+  ah_flight :
+  assert property (@(posedge clk_i) !rst_ni || state_flight);
+  ah_tail :
+  assert property (@(posedge clk_i) !rst_ni || state_tail);
+  ah_store :
+  assert property (@(posedge clk_i) !rst_ni || state_store);
+  ah_refill :
+  assert property (@(posedge clk_i) !rst_ni || state_refill);
+  ah_watch :
+  assert property (@(posedge clk_i) !rst_ni || state_watch);
 
   // ==========================================================================
   // Reachability
@@ -320,6 +506,10 @@ module cm_formal_rel
   cover property (@(posedge clk_i) rst_ni && push_at_release);
   cp_wrap_release :
   cover property (@(posedge clk_i) rst_ni && wrap_release);
+  cp_watch_third :
+  cover property (@(posedge clk_i) rst_ni && watch_third);
+  cp_watch_fourth :
+  cover property (@(posedge clk_i) rst_ni && watch_fourth);
 
 `else
   // ==========================================================================
@@ -371,16 +561,7 @@ module cm_formal_rel
   // The testbench must keep to the proof environment, so it is checked here.
   // Runs with a long life also need the queue bound, which the proof gets
   // from LIFE_MAX and the spacing.
-  logic               past_rst_q;
   logic [STAMP_W-1:0] cycle_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      past_rst_q <= 1'b0;
-    end else begin
-      past_rst_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     cycle_q <= cycle_i;
@@ -388,10 +569,13 @@ module cm_formal_rel
 
   am_stable :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-    $stable(latency_i) && $stable(watch_channel_i) && $stable(lead_base_i));
+    $stable(latency_i) && $stable(watch_channel_i));
 
   am_counter :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) past_rst_q |-> cycle_i == cycle_q + 1'b1);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) settled_q |-> cycle_i == cycle_q + 1'b1);
+
+  am_settled :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !settled_q |-> !tree_rel_decision_i.valid);
 
   am_channel :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -402,9 +586,6 @@ module cm_formal_rel
     tree_rel_decision_i.valid |->
       !offer_late && 32'(offer_lead) <= LIFE_MAX && offer_lead <= STAMP_W'(latency_i));
 
-  am_window :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) tree_rel_decision_i.valid |-> offer_in_window);
-
   am_spacing :
   assume property (@(posedge clk_i) disable iff (!rst_ni) tree_rel_decision_i.valid |-> spaced[offer_channel]);
 
@@ -414,10 +595,10 @@ module cm_formal_rel
   // ==========================================================================
   // Simulation properties
   // ==========================================================================
-  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_sim
-    as_asked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) asked[ch]);
+  as_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) asked);
 
+  for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_sim
     as_release :
     assert property (@(posedge clk_i) disable iff (!rst_ni) due[ch] == strobe[ch] && strobe_single[ch]);
 
@@ -435,6 +616,33 @@ module cm_formal_rel
 
   as_watch_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_due |-> watch_done);
+
+  // The invariants of the proof, checked here at both sizes
+  for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : g_as_place
+    as_held_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_ahead[place]);
+
+    as_held_spaced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_spaced[place]);
+  end
+
+  as_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_shape);
+
+  as_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_flight);
+
+  as_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_tail);
+
+  as_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_store);
+
+  as_refill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_refill);
+
+  as_watch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_watch);
 
   // ==========================================================================
   // Reachability
@@ -465,6 +673,12 @@ module cm_formal_rel
   cs_wrap_release :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wrap_release);
 
+  cs_watch_third :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watch_third);
+
+  cs_watch_fourth :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) watch_fourth);
+
   // ==========================================================================
   // Cover hit counts
   // ==========================================================================
@@ -478,6 +692,8 @@ module cm_formal_rel
   int unsigned hits_all_refill;
   int unsigned hits_push_at_release;
   int unsigned hits_wrap_release;
+  int unsigned hits_watch_third;
+  int unsigned hits_watch_fourth;
 
   initial begin
     for (int ch = 0; ch < NUM_CHAN; ch++) begin
@@ -490,6 +706,8 @@ module cm_formal_rel
     hits_all_refill      = 0;
     hits_push_at_release = 0;
     hits_wrap_release    = 0;
+    hits_watch_third     = 0;
+    hits_watch_fourth    = 0;
   end
 
   // The counts add up over every run of the testbench, so the reset is read
@@ -507,6 +725,8 @@ module cm_formal_rel
       if (all_refill) hits_all_refill <= hits_all_refill + 1;
       if (push_at_release) hits_push_at_release <= hits_push_at_release + 1;
       if (wrap_release) hits_wrap_release <= hits_wrap_release + 1;
+      if (watch_third) hits_watch_third <= hits_watch_third + 1;
+      if (watch_fourth) hits_watch_fourth <= hits_watch_fourth + 1;
     end
   end
   /* verilator lint_on SYNCASYNCNET */

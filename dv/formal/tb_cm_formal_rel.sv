@@ -13,7 +13,6 @@ module tb_cm_formal_rel
     input logic                                  clk_i,
     input logic [   LATENCY_W-1:0]               cfg_latency_i,
     input logic [   CHANNEL_W-1:0]               cfg_watch_channel_i,
-    input logic [  PROOF_CHAN-1:0][STAMP_W-1:0]  cfg_lead_base_i,
     input logic                                  env_watch_pick_i,
     input logic [     STAMP_W-1:0]               env_lead_i,
     input decision_t                             env_decision_i
@@ -26,12 +25,11 @@ module tb_cm_formal_rel
   // Reduced size
   // ==========================================================================
   // At four channels the wait bound is W = 3 T + max(T - 1, 1), 4 at T_max =
-  // 1. Two releases of a channel are then 2 DT - 1 = 5 edges apart, and the
-  // leads of one channel differ by at most W. A lead of 17 edges or more lets
-  // a queue fill its four entries, and one of 20 could overflow it.
-  localparam int unsigned PROOF_SPACING     = 5;
-  localparam int unsigned PROOF_LIFE_MAX    = 19;
-  localparam int unsigned PROOF_LEAD_SPREAD = 4;
+  // 1, so two releases of a channel are 2 DT - 1 = 5 edges apart. A lead of
+  // 17 edges lets a queue fill its four entries, and one of 21 could
+  // overflow it.
+  localparam int unsigned PROOF_SPACING  = 5;
+  localparam int unsigned PROOF_LIFE_MAX = 20;
 
   // The proof builds the reduced release stage only. Simulation also runs
   // one of the full size beside it, with its own decisions.
@@ -73,17 +71,14 @@ module tb_cm_formal_rel
     // Simulation takes any lead up to 4,095 edges and keeps the queue bound
     // itself
 `ifdef FORMAL
-    localparam int unsigned LIFE_MAX    = PROOF_LIFE_MAX;
-    localparam int unsigned LEAD_SPREAD = PROOF_LEAD_SPREAD;
+    localparam int unsigned LIFE_MAX = PROOF_LIFE_MAX;
 `else
-    localparam int unsigned LIFE_MAX    = 4095;
-    localparam int unsigned LEAD_SPREAD = 4095;
+    localparam int unsigned LIFE_MAX = 4094;
 `endif
 
     logic      [LATENCY_W-1:0] latency;
     logic      [  STAMP_W-1:0] cycle_start;
     logic      [   CHAN_W-1:0] watch_channel;
-    logic      [NUM_CHAN-1:0][STAMP_W-1:0] lead_base;
     logic                      watch_pick;
     decision_t                 decision;
 
@@ -149,26 +144,65 @@ module tb_cm_formal_rel
         .rel_regs_busy_o    (busy)
     );
 
+    // ========================================================================
+    // Release stage state
+    // ========================================================================
+    localparam int unsigned SLOT_W      = $clog2(QUEUE_DEPTH);
+    localparam int unsigned STORE_DEPTH = NUM_CHAN * QUEUE_DEPTH;
+
+    logic   [NUM_CHAN-1:0][   SLOT_W-1:0]              queue_read_ptr;
+    logic   [NUM_CHAN-1:0][   SLOT_W-1:0]              queue_write_ptr;
+    logic   [NUM_CHAN-1:0][QUEUE_DEPTH-1:0][STAMP_W-1:0] queue_time;
+    class_e [NUM_CHAN-1:0][QUEUE_DEPTH-1:0]              queue_class;
+    logic   [STORE_DEPTH-1:0][FINE_W-1:0]               ram_word;
+
+    for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_queue
+      assign queue_read_ptr[ch]  = u_rel.g_channel[ch].u_queue.read_ptr_q;
+      assign queue_write_ptr[ch] = u_rel.g_channel[ch].u_queue.write_ptr_q;
+      for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
+        assign queue_time[ch][slot]  = u_rel.g_channel[ch].u_queue.storage_q[slot][STAMP_W+1:2];
+        assign queue_class[ch][slot] = class_e'(u_rel.g_channel[ch].u_queue.storage_q[slot][1:0]);
+      end
+    end
+
+    for (genvar word = 0; word < STORE_DEPTH; word++) begin : g_word
+      assign ram_word[word] = u_rel.u_fine_ram.memory_q[word];
+    end
+
     cm_formal_rel #(
         .NUM_CHAN   (NUM_CHAN),
         .QUEUE_DEPTH(QUEUE_DEPTH),
         .LIFE_MAX   (LIFE_MAX),
-        .SPACING    (SPACING),
-        .LEAD_SPREAD(LEAD_SPREAD)
+        .SPACING    (SPACING)
     ) u_checker (
         .clk_i              (clk),
         .rst_ni             (rst_n),
         .cycle_i            (cycle),
         .latency_i          (latency),
         .watch_channel_i    (watch_channel),
-        .lead_base_i        (lead_base),
         .watch_pick_i       (watch_pick),
         .tree_rel_decision_i(decision),
         .rel_out_neutron_i  (neutron),
         .rel_out_gamma_i    (gamma),
         .rel_out_pileup_i   (pileup),
         .rel_out_saturated_i(saturated),
-        .rel_tof_fine_i     (fine)
+        .rel_tof_fine_i     (fine),
+        .queue_count_i      (u_rel.queue_count),
+        .queue_ready_i      (u_rel.queue_ready),
+        .queue_head_valid_i (u_rel.queue_head_valid),
+        .queue_read_ptr_i   (queue_read_ptr),
+        .queue_write_ptr_i  (queue_write_ptr),
+        .queue_time_i       (queue_time),
+        .queue_class_i      (queue_class),
+        .head_fine_i        (u_rel.head_fine_q),
+        .second_fine_i      (u_rel.second_fine_q),
+        .ram_read_slot_i    (u_rel.ram_read_slot_q),
+        .ram_write_slot_i   (u_rel.ram_write_slot_q),
+        .refill_wait_i      (u_rel.refill_wait_q),
+        .refill_valid_i     (u_rel.refill_valid_q),
+        .refill_channel_i   (u_rel.refill_channel_q),
+        .ram_word_i         (ram_word),
+        .ram_rdata_i        (u_rel.ram_rdata)
     );
 
 `ifdef FORMAL
@@ -182,7 +216,6 @@ module tb_cm_formal_rel
     assign latency       = cfg_latency_i;
 `endif
     assign watch_channel = CHAN_W'(cfg_watch_channel_i);
-    assign lead_base     = cfg_lead_base_i;
     assign watch_pick    = env_watch_pick_i;
 
     always_comb begin
@@ -197,25 +230,18 @@ module tb_cm_formal_rel
     // runs offer most decisions to the channel with the fewest queued, each
     // at the first multiple of the spacing that its queue allows, so that
     // queues fill evenly and every channel releases and refills on one edge.
-    // Windowed runs keep the leads of a channel within the proof's spread
-    // below a base of the channel.
     int unsigned life_max;
     int unsigned load_percent;
     bit          aligned;
-    bit          windowed;
-    int unsigned window_base[NUM_CHAN];
 
     task automatic pick_settings(input int unsigned run);
-      int unsigned lives[6] = '{PROOF_LIFE_MAX, 40, 60, 90, 300, 4095};
+      int unsigned lives[6] = '{PROOF_LIFE_MAX, 40, 60, 90, 300, 4094};
       life_max      = lives[run % 6];
       latency       = LATENCY_W'($urandom_range(4095, life_max));
       cycle_start   = STAMP_W'($urandom());
       load_percent  = run % 3 == 0 || run % 6 == 5 ? 100 : $urandom_range(100, 10);
       aligned       = run % 2 == 1;
-      windowed      = run % 6 == 0;
       watch_channel = CHAN_W'($urandom());
-      lead_base     = {NUM_CHAN{STAMP_W'(LEAD_SPREAD)}};
-      for (int ch = 0; ch < NUM_CHAN; ch++) window_base[ch] = $urandom_range(life_max, RELEASE_SETUP);
     endtask
 
     // ========================================================================
@@ -297,8 +323,6 @@ module tb_cm_formal_rel
               end
               lead = ((earliest + longint'(SPACING) - 1) / longint'(SPACING) + longint'($urandom_range(attempt))) *
                      longint'(SPACING) - next_edge;
-            end else if (windowed) begin
-              lead = longint'(window_base[ch]) - longint'($urandom_range(PROOF_LEAD_SPREAD));
             end else begin
               lead = longint'($urandom_range(life_max, RELEASE_SETUP));
             end
@@ -355,6 +379,8 @@ module tb_cm_formal_rel
     report_cover("reduced all_refill", g_size[0].u_checker.hits_all_refill);
     report_cover("reduced push_at_release", g_size[0].u_checker.hits_push_at_release);
     report_cover("reduced wrap_release", g_size[0].u_checker.hits_wrap_release);
+    report_cover("reduced watch_third", g_size[0].u_checker.hits_watch_third);
+    report_cover("reduced watch_fourth", g_size[0].u_checker.hits_watch_fourth);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       report_cover($sformatf("full release[%0d]", ch), g_size[1].u_checker.hits_release[ch]);
       report_cover($sformatf("full deep_release[%0d]", ch), g_size[1].u_checker.hits_deep_release[ch]);
@@ -365,6 +391,8 @@ module tb_cm_formal_rel
     report_cover("full all_refill", g_size[1].u_checker.hits_all_refill);
     report_cover("full push_at_release", g_size[1].u_checker.hits_push_at_release);
     report_cover("full wrap_release", g_size[1].u_checker.hits_wrap_release);
+    report_cover("full watch_third", g_size[1].u_checker.hits_watch_third);
+    report_cover("full watch_fourth", g_size[1].u_checker.hits_watch_fourth);
   endtask
 
   // ==========================================================================
@@ -391,7 +419,7 @@ module tb_cm_formal_rel
       rst_n <= 1'b1;
       $display("run %0d: L %0d and %0d, longest life %0d, load %0d%%, %0s", run, g_size[0].latency,
                g_size[1].latency, g_size[0].life_max, g_size[0].load_percent,
-               g_size[0].aligned ? "aligned" : g_size[0].windowed ? "windowed" : "free");
+               g_size[0].aligned ? "aligned" : "free");
       repeat (CYCLES / RUNS) @(posedge clk);
     end
 
