@@ -18,6 +18,7 @@ msr_far msr_fixed
 msr_wide msr_fixed
 rel_fine
 rel_fine_cover
+rel_fine_deep
 
 [options]
 arb: mode prove
@@ -35,10 +36,13 @@ cover_queue: depth 44
 msr: mode prove
 msr_fixed: mode prove
 msr_fixed: depth 2
-rel_fine: mode bmc
-rel_fine: depth 20
+rel_fine: mode prove
+rel_fine: depth 2
 rel_fine_cover: mode cover
-rel_fine_cover: depth 20
+rel_fine_cover: depth 16
+rel_fine_deep: mode cover
+rel_fine_deep: depth 26
+rel_fine_deep: skip 24
 
 [engines]
 arb: smtbmc yices
@@ -47,8 +51,9 @@ release: abc bmc3
 cover: smtbmc yices
 msr: abc pdr
 msr_fixed: smtbmc bitwuzla
-rel_fine: abc bmc3
+rel_fine: smtbmc bitwuzla
 rel_fine_cover: smtbmc yices
+rel_fine_deep: smtbmc bitwuzla
 
 [script]
 arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
@@ -66,11 +71,18 @@ msr_mid: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=2 -D MSR_GATE=3
 msr_far: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=0 -D MSR_GATE=1 -D MSR_DELAY=39 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 msr_wide: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=4 -D MSR_GATE=12 -D MSR_DELAY=28 --top cm_formal_msr cm_pkg.sv cm_ram_1rw.sv cm_ram_1r1w.sv cm_msr.sv cm_msr_history.sv cm_bin_array.sv cm_msr_totals.sv cm_msr_checker.sv cm_formal_msr.sv
 rel_fine: read_slang -D FORMAL -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
-rel_fine_cover: read_slang -D FORMAL -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
+rel_fine_cover: read_slang -D FORMAL -D FIXED_LATENCY=20 -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
+rel_fine_deep: read_slang -D FORMAL -D COVER_FOCUS -D FIXED_LATENCY=20 -D CYCLE_START=8186 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
 msr: prep -top cm_formal_msr
 msr_fixed: prep -top cm_formal_msr
 rel_fine: prep -top tb_cm_formal_rel
 rel_fine_cover: prep -top tb_cm_formal_rel
+rel_fine_deep: prep -top tb_cm_formal_rel
+rel_fine: chformal -cover -remove
+rel_fine_cover: chformal -assert -remove */*u_checker.ah_* */*u_checker.g_ah_place*
+rel_fine_deep: chformal -assert -remove */*u_checker.ah_* */*u_checker.g_ah_place*
+rel_fine_cover: chformal -cover -remove */*u_checker.cp_watch_third */*u_checker.cp_watch_fourth */*u_checker.cp_wrap_release
+rel_fine_deep: chformal -cover -remove */*u_checker.g_cover* */*u_checker.cp_watch_done */*u_checker.cp_watch_behind */*u_checker.cp_queue_full */*u_checker.cp_all_refill */*u_checker.cp_push_at_release
 cover_arb: chformal -cover -remove */u_checker.g_cover[*].cp_release */u_checker.cp_same_edge */u_checker.cp_watch_* */u_checker.cp_queue_two */u_checker.cp_wrap
 cover_release: chformal -cover -remove */u_checker.g_cover[*].cp_grant_at_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_watch_behind */u_checker.cp_queue_two */u_checker.cp_bank_*
 cover_queue: chformal -cover -remove */u_checker.g_cover[*].cp_* */u_checker.cp_grant_at_bound_three */u_checker.cp_back_to_back */u_checker.cp_same_edge */u_checker.cp_wrap */u_checker.cp_watch_done */u_checker.cp_bank_*
