@@ -82,6 +82,9 @@ module cm_tof
           phase_d = phase_q - 1'b1;
         end
       end
+      // The four states fill the encoding, so only an unknown state before
+      // reset reaches this arm, and it keeps the hold values above
+      default: ;
     endcase
   end
 
