@@ -39,6 +39,12 @@ coverage_off -file "*rtl/cm_regs_channel.sv" -lines 254
 // holds: default:
 coverage_off -file "*rtl/cm_regs_ring.sv" -lines 128
 
+// The four states of the time-of-flight unit fill their 2-bit code, so the
+// default arm is reached only by an unknown state before reset, which a
+// two-state build never holds.
+// holds: default: ;
+coverage_off -file "*rtl/cm_tof.sv" -lines 87
+
 // ============================================================================
 // Cover point waivers
 // ============================================================================
