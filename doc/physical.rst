@@ -156,8 +156,9 @@ cm_tof      13,029       8     3,635    42.8     425.3      53.8    1046.1      
 
 The layouts ran on a shared 8-core machine with a load average of 8 to 30,
 two at a time with two threads each. cm_msr, cm_arb, cm_pair, cm_dma and
-cm_tree took 35 minutes in all, cm_tof 10 minutes and cm_fab 5, each on its
-hand placement, and cm_regs and cm_rel 25 minutes.
+cm_tree took 35 minutes in all, cm_fab 5 minutes on its hand placement, and
+cm_regs and cm_rel 25 minutes. cm_tof took 2.2 minutes on its hand placement,
+synthesis included, laid out alone at a load average of about 16.
 
 5 Equivalence and gate level
 ============================
