@@ -183,7 +183,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +205.1 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000` |
 | Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve blocks pass. The nine blocks whose RTL or port types changed for the time of flight were laid out on this tree: cm_tof (13,029 cells, 8 macros placed by hand) setup +425.3 ps at WC and hold +17.0 ps at BC, cm_rel +330.6 and +23.7 ps, cm_regs +339.5 and +37.6 ps, and cm_tree, cm_dma, cm_arb, cm_pair, cm_fab and cm_msr, whose worst are +118.7 ps setup (cm_dma, WC) and +18.2 ps hold (cm_pair and cm_fab, BC). cm_time, cm_adc and cm_hist keep their earlier layouts, their RTL unchanged | `make pnr PNR_BLOCKS="cm_tof cm_rel cm_regs cm_tree cm_dma cm_arb cm_pair cm_fab cm_msr"`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | twelve of twelve equivalent, the nine blocks above on their layouts of this tree | `make equiv` of the same blocks |
-| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries) and gate_reset_x passed on the tree before the time-of-flight unit, and were not run on this one (known issue) | `make gate` |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset and gate_tof_sustained (200 us, bins counted well past 1) pass on this tree from unknown register values, 8.3 minutes with synthesis | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
@@ -217,7 +217,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_msr unit against the model: every density up to 16 events on every edge, P, G and D over their ranges and at their limits, one bin and alternating bins, the first edges of a run at each tap's smallest lag, commands at each cycle after a sweep and a drain, stops, accumulation, saturation, resets in every state | every status edge and every result equal to the model's | 18 of 18 pass (nine tests in both simulators) | `make test`, msr_unit_* |
 | Correlated-source mode of the pulse generator | burst statistics within 4 standard errors, bursts on distinct channels, Poisson streams unchanged with the mode off | pass (about 60,000 bursts a run, mean detected multiplicity 1.128 against 1.127 at efficiency 0.3) | `make test`, pulsegen_check |
 | Time-of-flight bins at 16 x 1 Mcps, trained model at T = 32, flight pairs on slots 0 to 3 (gamma then neutron at 24 and -6 cycles, neutron then neutron at 11 and 60 cycles), Poisson only on slots 4 to 7 | every bin equal to the model's and to the testbench's own pairing of the event ring's records; each peak's centroid within 0.5 cycle of the flight time | 600 us: all 1,024 bins of the eight slots equal to both, 4,881 ring records and no ring drop; centroids +0.15, +0.02, +0.12 and +0.01 cycle from the flight times, widths 4.2, 4.8, 3.7 and 4.7 units rms; engine utilization 48.5% | `make test`, tof_sustained (Verilator; the second simulator runs 200 us, centroids within 0.19 cycle) |
-| Time-of-flight edges: same-edge pairs, every window end and bin edge at W = 0 and 7, T0 of both signs, the exactly-once bound (E = 777 units, pairs at T = +-776), class masks, a disabled slot, ENABLE's edges, pairing across two runs with L changed, a sync load and a bank swap in mid-run | every bin equal to the model's | equal in both simulators, and the pair across the two runs (972 edges apart) not counted | `make test`, tof_edges |
+| Time-of-flight edges: same-edge pairs, every window end and bin edge at w = 0 and 7, T0 of both signs, the exactly-once bound (E = 777 units, pairs at T = +-776), class masks, a disabled slot, ENABLE's edges, pairing across two runs with L changed, a sync load and a bank swap in mid-run | every bin equal to the model's | equal in both simulators, and the pair across the two runs (972 edges apart) not counted | `make test`, tof_edges |
 | Fine fields taken with the strobes, T = 1, L = 159, all sixteen channels releasing on the same edges | every field equal to the model's | 1,152 fields compared, 490 of them back to back on one channel with a different field, 72 edges with sixteen strobes, and the bins equal to the model's | `make test`, tof_release_burst |
 | Time-of-flight registers | every refusal of the Interface Specification, section 19.5, with PSLVERR, CFG_ERROR and the state read back unchanged, at each edge of the drain and the sweep; reset values; reads while pairing within the bounds of section 19.4 | 222 writes refused and 449 accepted as the model says, 14 meeting a change of state and either way as allowed, 290 bin reads while pairing, every state seen in TOF_STATUS | `make test`, tof_registers |
 | Time-of-flight bins across saturation, preset near 2^32 in the RAM model and the reference model | 2^32 - 1 held, SATURATED set within 8 edges, zero after a clear | bins read 0xFFFFFFFF, SATURATED clear at exactly 2^32 - 1 and set 8 edges after the passing pair, every bin 0 after the clear | `make test`, tof_saturation |
@@ -229,7 +229,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Test plan cover points | every point | 221 of 223 hit (the time-of-flight points are not yet in the list, known issue), among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
 | Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
 | Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 844 s, run beside coverage at a lower priority with a budget of 1,500 s a task: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | bounded at depth 20, one edge past the longest life of a queue entry (leads of at most 19 edges, releases of a channel at least 5 apart), counter wrap included: passed in 931 s beside coverage (task rel_fine); the same property as concurrent SVA in formal_rel and in every top-level test; the cover task rel_fine_cover not run (known issue) | `make formal` |
+| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
 | Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 57 in the table, every one run on this tree against its second-simulator test: 54 killed, M20 and M54 shown equivalent and M16 waived; M51 to M57 from the time-of-flight unit, the fine store of cm_rel and cm_regs_tof (four control, three data), six killed and M54 shown equivalent by a proof | `make ci` (mutants) |
 | CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset ran 1,962 s (32.7 minutes) on 8 cores, on the tree before its last commit (the corrected model_selftest check and the documents): lint and elab, coverage with all 237 tests, 236 passing (classification started last and set the length), the proofs (1,500 s, set by the known msr task) and the 57 planted faults (338 s) beside it at a lower priority. It failed only on model_selftest (see Tests). A full run of `.ci/run` on the final tree was not made. Two earlier runs failed on proofs past the former 900 s budget while other runs loaded the machine | `.ci/run` |
 
@@ -342,19 +342,21 @@ corruption or hang.
   on each channel of slots 0 to 3, so that each channel runs at 1 Mcps, and 1
   Mcps Poisson on the others. With 1 Mcps Poisson beside the pairs too few
   pairs survived the dead time in a run of CI length.
-- make gate was not run on the RTL of the time-of-flight unit, so the gate
-  results are those of the tree before it.
+- Gate-level tests start from unknown register values only. From a random
+  start state the netlist of gate_tof_reset ran too slowly to finish (edge
+  323 of 88,261 after 8 minutes). The fine-field checks of the gate-level
+  tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
+  module of its own, as make synth does.
 - The last run of .ci/run took 32.7 minutes, past the half-hour aim, and it
   ran on the tree before the corrected model_selftest check, where that test
   failed. No full run of .ci/run was made on the final tree.
-- The fine-field proof of the release stage (task rel_fine) is bounded at
-  depth 20, one edge past the longest life of a queue entry in its
-  environment, not unbounded. It runs at four channels, queues of four,
-  releases of a channel at least 5 edges apart and leads of at most 19
-  edges, not at the block's sizes, where the concurrent SVA of
-  cm_rel_fine_checker checks the same property in every top-level test. Its
-  cover task rel_fine_cover did not finish in 900 s and is not run by make
-  formal.
+- The fine-field proof of the release stage runs at four channels, queues
+  of four and leads of at most 20 edges, with the spacing of 5 edges from
+  the dead time assumed. Longer leads are argued, not proved (a proof with
+  leads up to 4,094 gave no answer in 10 minutes), and late decisions, a
+  reset in mid-run and the RAM macro are outside it. At full size the
+  concurrent SVA of cm_rel_fine_checker checks the same property in every
+  top-level test.
 - The test plan's cover points of the time of flight (a same-edge pair, each
   window end, the exactly-once bound, the drop age, sixteen refills pending,
   a saturated bin, each refusal while busy and ENABLE's edges) are not yet in
@@ -363,3 +365,8 @@ corruption or hang.
   them against the model, but no cover point records that they do.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
+- A decision whose release lies exactly R (3) or 4,095 edges after the edge
+  at which the release stage takes it is at the late boundary of the
+  Interface Specification, section 9.2, which gives that edge t_d by formula
+  only. No test reaches either lead, because L >= L_min keeps every decision
+  well inside, so whether the boundary falls one edge early is untested.
