@@ -27,6 +27,10 @@
 #define MSR_VALUE_MAX    ((((uint64_t)1) << 48) - 1)
 #define MSR_NEVER        INT64_MAX
 
+// The block may set SATURATED as late as this after the counted edge of the
+// update that saturated
+#define MSR_SATURATED_LAG 32
+
 // The ring holds more edges than the deepest gate reaches (D + G - 1 = 12,285)
 #define HISTORY_EDGES    16384
 #define HISTORY_MASK     (HISTORY_EDGES - 1)
@@ -61,6 +65,8 @@ enum {
 #define GATE_MASK         0x0FFF03FFu
 #define DELAY_MASK        0x00001FFFu
 #define COUNT_HI_MASK     0x0000FFFFu
+
+enum { ACCEPT, REFUSE, REFUSE_CONFIG };
 
 #define SELECT_RESET      0x0002FFFFu
 #define GATE_RESET        0x00400008u
@@ -454,29 +460,63 @@ void cm_msr_edge(int64_t edge, uint32_t neutron, uint32_t gamma, uint32_t pileup
 // ============================================================================
 // Host side
 // ============================================================================
-static int refuse(void) {
-  msr.cfg_error = 1;
-  return 1;
+// Outcome of a write checked against BUSY at `check`, with the value after
+// the strobed bytes are merged in *value. Nothing changes.
+static int judge(int addr, uint32_t data, int strb, int64_t check, uint32_t *value) {
+  int busy = (cm_msr_status(check) & STATUS_BUSY) != 0;
+
+  if (addr & 3) {
+    return REFUSE;
+  }
+  switch (addr) {
+    case REG_CTRL:
+      *value = merge(0, data, strb) & (CTRL_START | CTRL_STOP | CTRL_CLEAR);
+      if (popcount16(*value) > 1 || ((*value & (CTRL_START | CTRL_CLEAR)) && busy)) {
+        return REFUSE_CONFIG;
+      }
+      return ACCEPT;
+
+    case REG_SELECT:
+      *value = merge(msr.select, data, strb) & SELECT_MASK;
+      return busy ? REFUSE_CONFIG : ACCEPT;
+
+    case REG_GATE:
+      *value = merge(msr.gate, data, strb) & GATE_MASK;
+      if (busy || reg_gate(*value) == 0 ||
+          reg_predelay(*value) + reg_gate(*value) > (int)msr.delay) {
+        return REFUSE_CONFIG;
+      }
+      return ACCEPT;
+
+    case REG_DELAY:
+      *value = merge(msr.delay, data, strb) & DELAY_MASK;
+      if (busy || (int)*value < reg_predelay(msr.gate) + reg_gate(msr.gate)) {
+        return REFUSE_CONFIG;
+      }
+      return ACCEPT;
+
+    case REG_COUNT_LO:
+      *value = merge(msr.count_lo, data, strb);
+      return busy ? REFUSE_CONFIG : ACCEPT;
+
+    case REG_COUNT_HI:
+      *value = merge(msr.count_hi, data, strb) & COUNT_HI_MASK;
+      return busy ? REFUSE_CONFIG : ACCEPT;
+
+    default:
+      // MSR_STATUS is read-only, and the rest of the range is unmapped
+      return REFUSE;
+  }
 }
 
-static int write_ctrl(uint32_t data, int strb, int64_t edge, int64_t check) {
-  uint32_t value = merge(0, data, strb) & (CTRL_START | CTRL_STOP | CTRL_CLEAR);
-  int      busy  = (cm_msr_status(check) & STATUS_BUSY) != 0;
-
-  if (popcount16(value) > 1) {
-    return refuse();
-  }
-  if ((value & (CTRL_START | CTRL_CLEAR)) && busy) {
-    return refuse();
-  }
-
+static void write_ctrl(uint32_t value, int64_t edge, int64_t check) {
   // A command accepted against an earlier edge can still meet a run or clear
   // that began after that edge. The analyzer ignores a start or clear given
   // while busy, so the model does too.
   if ((value & (CTRL_START | CTRL_CLEAR)) && (cm_msr_status(edge) & STATUS_BUSY)) {
     fprintf(stderr, "cm_msr_write: %s at edge %lld accepted against edge %lld but meets BUSY, "
             "ignored\n", value & CTRL_START ? "START" : "CLEAR", (long long)edge, (long long)check);
-    return 0;
+    return;
   }
   if (value & CTRL_START) {
     start_run(edge);
@@ -485,12 +525,11 @@ static int write_ctrl(uint32_t data, int strb, int64_t edge, int64_t check) {
   } else if (value & CTRL_STOP) {
     stop_run(edge);
   }
-  return 0;
 }
 
 int cm_msr_write(int addr, uint32_t data, int strb, int64_t edge, int64_t check) {
-  int      busy;
-  uint32_t value;
+  uint32_t value = 0;
+  int      verdict;
 
   msr.cfg_error = 0;
   addr &= 0xFFFF;
@@ -498,61 +537,42 @@ int cm_msr_write(int addr, uint32_t data, int strb, int64_t edge, int64_t check)
     fprintf(stderr, "cm_msr_write: write at edge %lld given after edge %lld\n", (long long)edge,
             (long long)msr.last_edge);
   }
-  if (addr & 3) {
+  verdict = judge(addr, data, strb, check, &value);
+  if (verdict != ACCEPT) {
+    msr.cfg_error = verdict == REFUSE_CONFIG;
     return 1;
   }
-  busy = (cm_msr_status(check) & STATUS_BUSY) != 0;
 
   switch (addr) {
-    case REG_CTRL:
-      return write_ctrl(data, strb, edge, check);
-
-    case REG_SELECT:
-      if (busy) {
-        return refuse();
-      }
-      msr.select = merge(msr.select, data, strb) & SELECT_MASK;
-      return 0;
-
-    case REG_GATE:
-      value = merge(msr.gate, data, strb) & GATE_MASK;
-      if (busy || reg_gate(value) == 0 ||
-          reg_predelay(value) + reg_gate(value) > (int)msr.delay) {
-        return refuse();
-      }
-      msr.gate = value;
-      return 0;
-
-    case REG_DELAY:
-      value = merge(msr.delay, data, strb) & DELAY_MASK;
-      if (busy || (int)value < reg_predelay(msr.gate) + reg_gate(msr.gate)) {
-        return refuse();
-      }
-      msr.delay = value;
-      return 0;
-
-    case REG_COUNT_LO:
-      if (busy) {
-        return refuse();
-      }
-      msr.count_lo = merge(msr.count_lo, data, strb);
-      return 0;
-
-    case REG_COUNT_HI:
-      if (busy) {
-        return refuse();
-      }
-      msr.count_hi = merge(msr.count_hi, data, strb) & COUNT_HI_MASK;
-      return 0;
-
-    default:
-      // MSR_STATUS is read-only, and the rest of the range is unmapped
-      return 1;
+    case REG_CTRL:     write_ctrl(value, edge, check); break;
+    case REG_SELECT:   msr.select = value; break;
+    case REG_GATE:     msr.gate = value; break;
+    case REG_DELAY:    msr.delay = value; break;
+    case REG_COUNT_LO: msr.count_lo = value; break;
+    default:           msr.count_hi = value; break;
   }
+  return 0;
 }
 
 int cm_msr_cfg_error(void) {
   return msr.cfg_error;
+}
+
+int cm_msr_refuse_window(int addr, uint32_t data, int strb, int64_t first, int64_t last) {
+  int64_t  refused = 0;
+  int64_t  edge;
+  uint32_t value;
+
+  if (last < first) {
+    return 0;
+  }
+  for (edge = first; edge <= last; edge++) {
+    refused += judge(addr & 0xFFFF, data, strb, edge, &value) != ACCEPT;
+  }
+  if (refused == last - first + 1) {
+    return 1;
+  }
+  return refused ? -1 : 0;
 }
 
 int cm_msr_busy_window(int64_t first, int64_t last) {
@@ -595,6 +615,38 @@ int cm_msr_busy_window(int64_t first, int64_t last) {
 
 uint32_t cm_msr_status(int64_t edge) {
   return epoch_status(epoch_at(edge), edge);
+}
+
+// SATURATED is open in the edges after a saturating update until the block
+// must show it
+static int saturated_open(const epoch_t *epoch, int64_t edge) {
+  return epoch->saturated != MSR_NEVER && edge >= epoch->saturated &&
+         edge < epoch->saturated + MSR_SATURATED_LAG;
+}
+
+int cm_msr_status_window(int64_t first, int64_t last, uint32_t *status) {
+  int64_t edge;
+
+  *status = cm_msr_status(last);
+  for (edge = first; edge <= last; edge++) {
+    if (cm_msr_status(edge) != *status || saturated_open(epoch_at(edge), edge)) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+int cm_msr_status_allowed(int64_t first, int64_t last, uint32_t value) {
+  int64_t edge;
+
+  for (edge = first; edge <= last; edge++) {
+    const epoch_t *epoch = epoch_at(edge);
+    uint32_t       mask  = saturated_open(epoch, edge) ? ~STATUS_SATURATED : ~0u;
+    if (((epoch_status(epoch, edge) ^ value) & mask) == 0) {
+      return 1;
+    }
+  }
+  return 0;
 }
 
 uint32_t cm_msr_register(int addr) {

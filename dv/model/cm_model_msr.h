@@ -37,20 +37,34 @@ void cm_msr_edge(int64_t edge, uint32_t neutron, uint32_t gamma, uint32_t pileup
 // `edge`, with PSTRB `strb`, checked against BUSY at edge `check`. It must be
 // given before cm_msr_edge of edge + 1. Returns the expected PSLVERR. A
 // refused write changes nothing; cm_msr_cfg_error tells whether it raised
-// CFG_ERROR. cm_model_apb_write passes these addresses here with check =
-// edge - 2.
+// CFG_ERROR. cm_model_apb_write passes these addresses here with `check` at
+// an edge of the transfer that gives the block's outcome.
 int cm_msr_write(int addr, uint32_t data, int strb, int64_t edge, int64_t check);
 
 // CFG_ERROR raised by the last write given to cm_msr_write.
 int cm_msr_cfg_error(void);
+
+// Whether the write would be refused when checked at every edge (1), at no
+// edge (0) or at some (-1) of the edges first to last. Nothing changes.
+int cm_msr_refuse_window(int addr, uint32_t data, int strb, int64_t first, int64_t last);
 
 // Whether BUSY is set at every edge (1), at no edge (0) or at some (-1) of
 // the edges first to last. A write checked in such a window is refused,
 // accepted, or either.
 int cm_msr_busy_window(int64_t first, int64_t last);
 
-// MSR_STATUS at edge `edge` (at most the last edge given).
+// MSR_STATUS at edge `edge` (at most the last edge given plus one).
 uint32_t cm_msr_status(int64_t edge);
+
+// MSR_STATUS as read by a transfer that can sample any edge from `first` to
+// `last`. Returns 1 when the value is the same and known at all of them, which
+// SATURATED is not in the 32 edges from the update that set it. *status is
+// the value at `last`.
+int cm_msr_status_window(int64_t first, int64_t last, uint32_t *status);
+
+// Whether `value` is MSR_STATUS at some edge from `first` to `last`, with
+// SATURATED either way in the 32 edges from the update that set it.
+int cm_msr_status_allowed(int64_t first, int64_t last, uint32_t value);
 
 // Register value (0x0200 to 0x0218) as read now. MSR_CTRL reads 0.
 uint32_t cm_msr_register(int addr);

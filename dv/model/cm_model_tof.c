@@ -644,6 +644,23 @@ int cm_tof_status_window(int64_t first, int64_t last, uint32_t *status) {
   return 1;
 }
 
+int cm_tof_status_allowed(int64_t first, int64_t last, uint32_t value) {
+  int64_t edge;
+
+  for (edge = first; edge <= last; edge++) {
+    const epoch_t *epoch = &tof.epochs[epoch_index_at(edge)];
+    uint32_t       mask  = ~0u;
+    if (epoch->saturated != TOF_NEVER && edge >= epoch->saturated &&
+        edge < epoch->saturated + TOF_SATURATED_LAG) {
+      mask = ~STATUS_SATURATED;
+    }
+    if (((cm_tof_status(edge) ^ value) & mask) == 0) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 uint32_t cm_tof_register(int addr) {
   addr &= 0xFFFF;
   if (addr == REG_CTRL) {

@@ -63,6 +63,10 @@ uint32_t cm_tof_status(int64_t edge);
 // value at `last`.
 int cm_tof_status_window(int64_t first, int64_t last, uint32_t *status);
 
+// Whether `value` is TOF_STATUS at some edge from `first` to `last`, with
+// SATURATED either way in the 8 edges from the pair that set it.
+int cm_tof_status_allowed(int64_t first, int64_t last, uint32_t value);
+
 // Whether a time-of-flight register is at `addr`, which holds for TOF_CTRL,
 // TOF_STATUS and the slot registers, and for no other word of 0x0300 to
 // 0x035F.
