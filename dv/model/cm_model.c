@@ -70,6 +70,14 @@ typedef struct {
   int64_t latency;
 } swap_t;
 
+// The transfer of the next APB access, as the testbench saw it
+typedef struct {
+  int      told;
+  int64_t  setup;
+  int      error;
+  uint32_t data;
+} transfer_t;
+
 #define SWAP_HISTORY  64
 #define IDLE_HISTORY  64
 #define ISSUE_HISTORY 256
@@ -182,6 +190,8 @@ typedef struct {
   int      msr_done_seen;
   uint64_t msr_snapshot;
   int      msr_snapshot_known;
+
+  transfer_t transfer;
 } model_t;
 
 static model_t model;
@@ -1034,6 +1044,74 @@ void cm_model_reset(void) {
 }
 
 // ============================================================================
+// Transfers
+// ============================================================================
+// A read or write completes within 64 wait states (Interface Specification,
+// section 14.1)
+#define APB_WAIT_MAX 64
+
+void cm_model_apb_transfer(int64_t setup, int pslverr, uint32_t rdata) {
+  model.transfer.told  = 1;
+  model.transfer.setup = setup;
+  model.transfer.error = pslverr != 0;
+  model.transfer.data  = rdata;
+}
+
+// The transfer told for this access, which is then used up. One that was not
+// told is taken as the shortest, set up at the edge before its completion.
+static transfer_t transfer_take(int64_t done) {
+  transfer_t taken = model.transfer;
+
+  memset(&model.transfer, 0, sizeof(model.transfer));
+  if (taken.told && (taken.setup >= done || taken.setup < done - 1 - APB_WAIT_MAX)) {
+    fprintf(stderr, "cm_model: transfer set up at edge %lld cannot complete at edge %lld, "
+            "taken as set up at edge %lld\n", (long long)taken.setup, (long long)done,
+            (long long)(done - 1));
+    taken.told = 0;
+  }
+  if (!taken.told) {
+    taken.setup = done - 1;
+  }
+  return taken;
+}
+
+// The edge of the transfer at which a write is judged. A write whose outcome
+// changes within its transfer may end either way, so it takes the outcome
+// the block gave, and one the block could not give is judged at completion so
+// that the caller sees the difference. Untold, it is judged at completion.
+static int64_t judge_edge(int (*refuse_window)(int, uint32_t, int, int64_t, int64_t), int addr,
+                          uint32_t data, int strb, int64_t done, const transfer_t *transfer) {
+  int64_t edge;
+
+  if (!transfer->told || refuse_window(addr, data, strb, transfer->setup, done) >= 0) {
+    return done;
+  }
+  for (edge = transfer->setup; edge <= done; edge++) {
+    if (refuse_window(addr, data, strb, edge, edge) == transfer->error) {
+      return edge;
+    }
+  }
+  return done;
+}
+
+// A status read. Told the value the block returned, the model gives it back
+// when some edge of the transfer allows it and the value at completion when
+// none does. Untold, the value is known only when every edge gives it.
+static int status_read(int (*allowed)(int64_t, int64_t, uint32_t),
+                       int (*window)(int64_t, int64_t, uint32_t *),
+                       const transfer_t *transfer, int64_t done, uint32_t *data) {
+  if (!transfer->told) {
+    return window(transfer->setup, done, data);
+  }
+  if (allowed(transfer->setup, done, transfer->data)) {
+    *data = transfer->data;
+  } else {
+    window(done, done, data);
+  }
+  return 1;
+}
+
+// ============================================================================
 // Multiplicity analyzer
 // ============================================================================
 // MSR_DONE for every run whose edge u + 48 the testbench has given
@@ -1058,8 +1136,9 @@ static void msr_irq_cleared(int64_t edge) {
   }
 }
 
-static int msr_write(int addr, uint32_t data, int strb, int64_t edge) {
-  int error = cm_msr_write(addr, data, strb, edge, edge - 2);
+static int msr_write(int addr, uint32_t data, int strb, int64_t edge, const transfer_t *transfer) {
+  int64_t check = judge_edge(cm_msr_refuse_window, addr, data, strb, edge, transfer);
+  int     error = cm_msr_write(addr, data, strb, edge, check);
 
   if (error && cm_msr_cfg_error()) {
     model.irq_status |= IRQ_CFG_ERROR;
@@ -1067,38 +1146,20 @@ static int msr_write(int addr, uint32_t data, int strb, int64_t edge) {
   return error;
 }
 
-// The edges a read completing at the next analyzer edge can sample
-#define MSR_READ_SPAN 8
+// Reads complete at the edge after the last one the analyzer was given
+static int msr_status_read(const transfer_t *transfer, uint32_t *data) {
+  int64_t done = cm_msr_last_edge() + 1;
 
-// SATURATED can follow its update by as much as the drain
-#define MSR_SATURATED_SPAN (MSR_READ_SPAN + 64 + 48)
-
-static int msr_idle_now(void) {
-  int64_t last = cm_msr_last_edge();
-
-  return last >= 0 && cm_msr_busy_window(last + 1 - MSR_READ_SPAN, last + 1) == 0;
-}
-
-static int msr_status_read(uint32_t *data) {
-  int64_t last = cm_msr_last_edge();
-  int64_t edge;
-
-  *data = cm_msr_status(last + 1);
-  if (last < 0) {
+  if (done <= 0) {
+    *data = cm_msr_status(0);
     return 0;
   }
-  for (edge = last + 1 - MSR_SATURATED_SPAN; edge <= last; edge++) {
-    uint32_t each = cm_msr_status(edge);
-    uint32_t mask = edge > last - MSR_READ_SPAN ? ~0u : 0x200u;
-    if ((each ^ *data) & mask) {
-      return 0;
-    }
-  }
-  return 1;
+  return status_read(cm_msr_status_allowed, cm_msr_status_window, transfer, done, data);
 }
 
 // A low word captures the whole result, which is known only while IDLE
-static int msr_window_read(int addr, uint32_t *data) {
+static int msr_window_read(int addr, const transfer_t *transfer, uint32_t *data) {
+  int64_t  done   = cm_msr_last_edge() + 1;
   int      result = (addr - MSR_WINDOW_FIRST) >> 3;
   uint64_t value;
 
@@ -1106,16 +1167,16 @@ static int msr_window_read(int addr, uint32_t *data) {
     *data = model.msr_snapshot_known ? (uint32_t)(model.msr_snapshot >> 32) : 0;
     return model.msr_snapshot_known;
   }
-  model.msr_snapshot_known = msr_idle_now();
+  model.msr_snapshot_known = done > 0 && cm_msr_busy_window(transfer->setup, done) == 0;
   value                    = model.msr_snapshot_known ? cm_msr_result(result) : 0;
   model.msr_snapshot       = value;
   *data                    = (uint32_t)value;
   return model.msr_snapshot_known;
 }
 
-static int msr_register_read(int addr, uint32_t *data) {
+static int msr_register_read(int addr, const transfer_t *transfer, uint32_t *data) {
   if (addr == MSR_REG_FIRST + 4) {
-    return msr_status_read(data);
+    return msr_status_read(transfer, data);
   }
   *data = cm_msr_register(addr);
   return 1;
@@ -1124,11 +1185,9 @@ static int msr_register_read(int addr, uint32_t *data) {
 // ============================================================================
 // Time of flight
 // ============================================================================
-// The edges a read completing at the next time-of-flight edge can sample
-#define TOF_READ_SPAN 8
-
-static int tof_write(int addr, uint32_t data, int strb, int64_t edge) {
-  int error = cm_tof_write(addr, data, strb, edge, edge - 2);
+static int tof_write(int addr, uint32_t data, int strb, int64_t edge, const transfer_t *transfer) {
+  int64_t check = judge_edge(cm_tof_refuse_window, addr, data, strb, edge, transfer);
+  int     error = cm_tof_write(addr, data, strb, edge, check);
 
   if (error && cm_tof_cfg_error()) {
     model.irq_status |= IRQ_CFG_ERROR;
@@ -1136,11 +1195,12 @@ static int tof_write(int addr, uint32_t data, int strb, int64_t edge) {
   return error;
 }
 
-static int tof_register_read(int addr, uint32_t *data) {
-  int64_t last = cm_tof_last_edge();
+// Reads complete at the edge after the last one the unit was given
+static int tof_register_read(int addr, const transfer_t *transfer, uint32_t *data) {
+  int64_t done = cm_tof_last_edge() + 1;
 
   if (addr == TOF_REG_STATUS) {
-    return cm_tof_status_window(last + 1 - TOF_READ_SPAN, last + 1, data);
+    return status_read(cm_tof_status_allowed, cm_tof_status_window, transfer, done, data);
   }
   *data = cm_tof_register(addr);
   return 1;
@@ -1148,15 +1208,14 @@ static int tof_register_read(int addr, uint32_t *data) {
 
 // A bin is known while no edge the read can sample is PAIRING or DRAINING
 // and no clear falls among them
-static int tof_window_read(int addr, uint32_t *data) {
+static int tof_window_read(int addr, const transfer_t *transfer, uint32_t *data) {
   int     slot  = (addr - TOF_WINDOW_FIRST) >> 9;
   int     bin   = ((addr - TOF_WINDOW_FIRST) & 0x1FF) >> 2;
-  int64_t last  = cm_tof_last_edge();
-  int64_t first = last + 1 - TOF_READ_SPAN;
+  int64_t first = transfer->setup;
   int64_t edge;
 
   *data = cm_tof_bin(slot, bin);
-  for (edge = first; edge <= last + 1; edge++) {
+  for (edge = first; edge <= cm_tof_last_edge() + 1; edge++) {
     if (cm_tof_status(edge) & TOF_IN_PAIRS) {
       return 0;
     }
@@ -1625,6 +1684,8 @@ static int write_model_window(int offset, uint32_t data, int strb, int64_t edge,
 }
 
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle) {
+  transfer_t transfer = transfer_take(edge);
+
   addr &= 0xFFFF;
   msr_irq_sync();
   if (idle) {
@@ -1646,10 +1707,10 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
     return write_ring((addr - 0x0100) >> 6, addr & 0x3F, data, strb);
   }
   if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
-    return msr_write(addr, data, strb, edge);
+    return msr_write(addr, data, strb, edge, &transfer);
   }
   if (addr >= TOF_REG_FIRST && addr < TOF_REG_END) {
-    return tof_write(addr, data, strb, edge);
+    return tof_write(addr, data, strb, edge, &transfer);
   }
   if (addr < 0x0100) {
     return write_global(addr, data, strb, edge, idle);
@@ -1717,24 +1778,13 @@ static uint32_t swap_register(int offset, int64_t edge, int *known) {
   return value;
 }
 
-// The value is known when it is the same at every edge a transfer ending at
-// the next edge can sample
-#define READ_SPAN 8
-
-static int swap_register_read(int offset, uint32_t *data) {
-  int64_t edge;
-  int     known = 1;
-
-  *data = swap_register(offset, model.edge + 1, &known);
-  for (edge = model.edge + 1 - READ_SPAN; edge <= model.edge && known; edge++) {
-    int      each;
-    uint32_t value = swap_register(offset, edge, &each);
-    known = each && value == *data;
-  }
-  return known;
+// The value is known when it is the same at every edge the transfer can
+// sample
+static int swap_register_read(int offset, const transfer_t *transfer, uint32_t *data) {
+  return cm_model_swap_read(offset, transfer->setup, model.edge + 1, data);
 }
 
-static int read_global(int offset, uint32_t *data) {
+static int read_global(int offset, const transfer_t *transfer, uint32_t *data) {
   switch (offset) {
     case REG_ID:            *data = 0x43505344; return 1;
     case REG_VERSION:       *data = 0x00050000; return 1;
@@ -1752,7 +1802,7 @@ static int read_global(int offset, uint32_t *data) {
     case REG_SWAP_LO:       *data = model.swap_lo; return 1;
     case REG_SWAP_HI:       *data = model.swap_hi; return 1;
     case REG_SWAP_CTRL:
-    case REG_BANK_STATUS:   return swap_register_read(offset, data);
+    case REG_BANK_STATUS:   return swap_register_read(offset, transfer, data);
     case REG_SYNC_LO:       *data = model.sync_lo; return 1;
     case REG_SYNC_HI:       *data = model.sync_hi; return 1;
     case REG_IRQ_ENABLE:    *data = model.irq_enable; return 1;
@@ -1791,9 +1841,26 @@ static int read_channel(int ch, int offset, uint32_t *data) {
   }
 }
 
+// Completion edge of a read given now: the edge after the last one that the
+// unit behind the address was given
+static int64_t read_done(int addr) {
+  if ((addr >= TOF_WINDOW_FIRST && addr < TOF_WINDOW_END) ||
+      (addr >= TOF_REG_FIRST && addr < TOF_REG_END)) {
+    return cm_tof_last_edge() + 1;
+  }
+  if (((addr >= MSR_WINDOW_FIRST && addr < MSR_WINDOW_END) ||
+       (addr >= MSR_REG_FIRST && addr < MSR_REG_END)) && cm_msr_last_edge() >= 0) {
+    return cm_msr_last_edge() + 1;
+  }
+  return model.edge + 1;
+}
+
 int cm_model_apb_read(int addr, uint32_t *data) {
+  transfer_t transfer;
+
   addr &= 0xFFFF;
-  *data = 0;
+  transfer = transfer_take(read_done(addr));
+  *data    = 0;
   msr_irq_sync();
   if (!mapped(addr)) {
     return 0;
@@ -1814,24 +1881,24 @@ int cm_model_apb_read(int addr, uint32_t *data) {
     return quiescent();
   }
   if (addr >= TOF_WINDOW_FIRST && addr < TOF_WINDOW_END) {
-    return tof_window_read(addr, data);
+    return tof_window_read(addr, &transfer, data);
   }
   if (addr >= MSR_WINDOW_FIRST && addr < MSR_WINDOW_END) {
-    return msr_window_read(addr, data);
+    return msr_window_read(addr, &transfer, data);
   }
   if (addr >= 0x0400 && addr < 0x0800) {
     return read_channel((addr - 0x0400) >> 6, addr & 0x3F, data);
   }
   if (addr >= TOF_REG_FIRST) {
-    return tof_register_read(addr, data);
+    return tof_register_read(addr, &transfer, data);
   }
   if (addr >= MSR_REG_FIRST) {
-    return msr_register_read(addr, data);
+    return msr_register_read(addr, &transfer, data);
   }
   if (addr >= 0x0100) {
     return read_ring((addr - 0x0100) >> 6, addr & 0x3F, data);
   }
-  return read_global(addr, data);
+  return read_global(addr, &transfer, data);
 }
 
 // ============================================================================

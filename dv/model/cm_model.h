@@ -23,15 +23,30 @@ void cm_model_reset(void);
 // Host interface
 // ============================================================================
 
+// The transfer of the next cm_model_apb_write or cm_model_apb_read: its setup
+// edge, and the PSLVERR and read data that the block returned. It is used by
+// that call alone. Without it a transfer is taken as the shortest, set up at
+// the edge before its completion.
+void cm_model_apb_transfer(int64_t setup, int pslverr, uint32_t rdata);
+
 // An APB write that completed at edge `edge`. Returns the expected PSLVERR.
 // The model applies the write only when it expects it accepted. `idle` is the
 // STATUS.IDLE value the testbench read or knows for that edge (idle-only
-// writes depend on it).
+// writes depend on it). A time-of-flight or analyzer write that meets a
+// change of state within its transfer may be accepted or refused. The model
+// then takes the block's PSLVERR, when told, and continues from that outcome.
+// A PSLVERR that no edge of the transfer gives is not taken, so the return
+// value differs from it.
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle);
 
-// An APB read. Returns 1 when the model knows the value exactly (it is then in
-// *data), 0 when the value depends on timing the model does not track. Model
-// page registers and the model window read the bank named by BANK_SEL.SEL.
+// An APB read completing at the edge after the last one given to
+// cm_model_advance. Returns 1 when the model knows the value exactly (it is
+// then in *data), 0 when the value depends on timing the model does not
+// track. Model page registers and the model window read the bank named by
+// BANK_SEL.SEL. TOF_STATUS and MSR_STATUS are taken at any edge of the
+// transfer. Told the value read, the model returns it when some edge gives it
+// and the value at completion otherwise. Untold, it knows the value only when
+// every edge gives the same.
 int cm_model_apb_read(int addr, uint32_t *data);
 
 // Expected PSLVERR of an APB read (unmapped address, or the model

@@ -879,6 +879,13 @@ static int msr_write(int addr, uint32_t data, int strb, int64_t edge) {
   return cm_model_apb_write(addr, data, strb, edge, 1);
 }
 
+// The same write over edges setup to edge, with the PSLVERR the block gave
+static int msr_seen_write(int addr, uint32_t data, int64_t setup, int64_t edge, int error) {
+  msr_until(edge);
+  cm_model_apb_transfer(setup, error, 0);
+  return cm_model_apb_write(addr, data, 0xF, edge, 1);
+}
+
 static void msr_check_run(const char *name, int64_t n0, int64_t c0, int64_t u, int runs) {
   int64_t got_n0, got_c0, got_u;
   int     got_runs;
@@ -933,6 +940,17 @@ static uint32_t msr_read(int addr, int *known) {
   return value;
 }
 
+// MSR_STATUS read by a transfer over edges setup to done, which returned
+// `seen`
+static uint32_t msr_seen_status(int64_t setup, int64_t done, uint32_t seen, int *known) {
+  uint32_t value;
+
+  msr_until(done - 1);
+  cm_model_apb_transfer(setup, 0, seen);
+  *known = cm_model_apb_read(0x204, &value);
+  return value;
+}
+
 static void case_msr_reset(void) {
   uint32_t value;
   int      known;
@@ -969,8 +987,8 @@ static void case_msr_reset(void) {
   CHECK_EQ("IRQ_ENABLE has MSR_DONE at bit 14", value, 0x7FFF);
 
   // Refusals of the sweep and read-only addresses
-  CHECK_EQ("START checked at edge 79 refused", msr_write(0x200, 1, 0xF, 81), 1);
-  CHECK_EQ("START checked at edge 79 raises CFG_ERROR", cm_msr_cfg_error(), 1);
+  CHECK_EQ("START over edges 78 to 79 refused", msr_write(0x200, 1, 0xF, 79), 1);
+  CHECK_EQ("START in the sweep raises CFG_ERROR", cm_msr_cfg_error(), 1);
   CHECK_EQ("MSR_STATUS write refused", cm_model_apb_write(0x204, 0, 0xF, 81, 1), 1);
   CHECK_EQ("MSR_STATUS write raises no CFG_ERROR", cm_msr_cfg_error(), 0);
   CHECK_EQ("window low word write refused", cm_model_apb_write(0x800, 1, 0xF, 81, 1), 1);
@@ -979,7 +997,7 @@ static void case_msr_reset(void) {
   CHECK_EQ("no run after the refusal", cm_msr_status(82), 0);
 
   // First start, at reset settings, stopped while FILLING
-  CHECK_EQ("START checked at edge 80 accepted", msr_write(0x200, 1, 0xF, 82), 0);
+  CHECK_EQ("START over edges 81 to 82 accepted", msr_write(0x200, 1, 0xF, 82), 0);
   CHECK_EQ("START accepted raises no CFG_ERROR", cm_msr_cfg_error(), 0);
   msr_check_run("run after reset", 83, 83 + 2048 + 64, -1, 1);
   CHECK_EQ("MSR_STATUS at the start edge", cm_msr_status(82), 0x000);
@@ -1128,8 +1146,8 @@ static void case_msr_gate_one(void) {
   CHECK_EQ("BUSY starts at x + 1", cm_msr_busy_window(230, 231), -1);
   CHECK_EQ("BUSY ends at x + 81", cm_msr_busy_window(310, 311), -1);
   CHECK_EQ("BUSY clear at x + 81", cm_msr_busy_window(311, 311), 0);
-  CHECK_EQ("START checked at x + 80 refused", msr_write(0x200, 1, 0xF, 312), 1);
-  CHECK_EQ("START checked at x + 81 accepted", msr_write(0x200, 1, 0xF, 313), 0);
+  CHECK_EQ("START over x + 79 and x + 80 refused", msr_write(0x200, 1, 0xF, 310), 1);
+  CHECK_EQ("START over x + 82 and x + 83 accepted", msr_write(0x200, 1, 0xF, 313), 0);
   msr_check_run("run after the clear", 314, 318, -1, 3);
 }
 
@@ -1255,6 +1273,22 @@ static void case_msr_saturation(void) {
   CHECK_EQ("no SATURATED at edge 104", cm_msr_status(104), 0x009);
   msr_neutrons(105, 0x0004);
   CHECK_EQ("SATURATED from the edge that passes", cm_msr_status(105), 0x209);
+
+  // SATURATED may follow the passing update by up to 32 edges, and the run
+  // drains from 113 to 160
+  msr_until(135);
+  msr_read(0x204, &known);
+  CHECK_EQ("MSR_STATUS within 32 edges of the saturating edge not known", known, 0);
+  CHECK_EQ("DRAINING without SATURATED over 136 and 137 allowed",
+           msr_seen_status(136, 137, 0x011, &known), 0x011);
+  CHECK_EQ("DRAINING without SATURATED over 138 and 139 not allowed",
+           msr_seen_status(138, 139, 0x011, &known), 0x211);
+  CHECK_EQ("DRAINING with SATURATED over 140 and 141 allowed",
+           msr_seen_status(140, 141, 0x211, &known), 0x211);
+  msr_until(142);
+  CHECK_EQ("MSR_STATUS from 32 edges after the saturating edge", msr_read(0x204, &known), 0x211);
+  CHECK_EQ("MSR_STATUS from 32 edges after the saturating edge known", known, 1);
+
   msr_until(161);
   CHECK_EQ("DONE and SATURATED at u + 48", cm_msr_status(161), 0x300);
   CHECK_EQ("TRIGGERS held", cm_msr_result(MSR_TRIGGERS), MSR_MAX);
@@ -1268,9 +1302,6 @@ static void case_msr_saturation(void) {
   CHECK_EQ("EDGES at the limit", cm_msr_result_at(MSR_EDGES, 107), MSR_MAX);
 
   // Window reads of a 48-bit value
-  msr_until(170);
-  msr_read(0x204, &known);
-  CHECK_EQ("MSR_STATUS read near the saturating edge not known", known, 0);
   msr_until(230);
   CHECK_EQ("TRIGGERS low word", msr_read(0xC00, &known), 0xFFFFFFFF);
   CHECK_EQ("TRIGGERS high word", msr_read(0xC04, &known), 0xFFFF);
@@ -1283,10 +1314,10 @@ static void case_msr_saturation(void) {
   CHECK_EQ("second START", msr_write(0x200, 1, 0xF, 240), 0);
   CHECK_EQ("SATURATED kept while FILLING", cm_msr_status(241), 0x205);
   CHECK_EQ("STOP", msr_write(0x200, 2, 0xF, 242), 0);
-  CHECK_EQ("CLEAR checked while DRAINING refused", msr_write(0x200, 4, 0xF, 292), 1);
-  CHECK_EQ("CLEAR checked at u + 48", msr_write(0x200, 4, 0xF, 293), 0);
-  CHECK_EQ("SATURATED at the clear edge", cm_msr_status(293), 0x300);
-  CHECK_EQ("SATURATED cleared by the clear", cm_msr_status(294), 0x003);
+  CHECK_EQ("CLEAR while DRAINING refused", msr_write(0x200, 4, 0xF, 290), 1);
+  CHECK_EQ("CLEAR over u + 48 and u + 49", msr_write(0x200, 4, 0xF, 292), 0);
+  CHECK_EQ("SATURATED at the clear edge", cm_msr_status(292), 0x300);
+  CHECK_EQ("SATURATED cleared by the clear", cm_msr_status(293), 0x003);
   CHECK_EQ("TRIGGERS cleared", cm_msr_result(MSR_TRIGGERS), 0);
   msr_read(0xC00, &known);
   CHECK_EQ("TRIGGERS read while CLEARING not known", known, 0);
@@ -1348,12 +1379,67 @@ static void case_msr_refusals(void) {
   CHECK_EQ("STOP while BUSY accepted", msr_write(0x200, 2, 0xF, 160), 0);
   CHECK_EQ("STOP raises no CFG_ERROR", cm_msr_cfg_error(), 0);
 
-  // The end of BUSY, checked two edges before completion
-  CHECK_EQ("MSR_SELECT checked at u + 47 refused", msr_write(0x208, 0x0001FFFF, 0xF, 210), 1);
-  CHECK_EQ("MSR_SELECT checked at u + 48 accepted", msr_write(0x208, 0x0001FFFF, 0xF, 211), 0);
-  CHECK_EQ("START checked at u + 48 + 2 accepted", msr_write(0x200, 1, 0xF, 213), 0);
+  // The end of BUSY at u + 48 = 209
+  CHECK_EQ("MSR_SELECT over u + 45 and u + 46 refused", msr_write(0x208, 0x0001FFFF, 0xF, 207), 1);
+  CHECK_EQ("MSR_SELECT over u + 47 and u + 48, refused by the block",
+           msr_seen_write(0x208, 0x0001FFFF, 208, 209, 1), 1);
+  CHECK_EQ("the block's refusal raises CFG_ERROR", cm_msr_cfg_error(), 1);
+  CHECK_EQ("MSR_SELECT unchanged by the block's refusal", msr_read(0x208, &known), 0x0002FFFF);
+  CHECK_EQ("MSR_SELECT over u + 49 and u + 50 accepted", msr_write(0x208, 0x0001FFFF, 0xF, 211), 0);
+  CHECK_EQ("START over u + 51 and u + 52 accepted", msr_write(0x200, 1, 0xF, 213), 0);
   CHECK_EQ("BUSY window across the start edge", cm_msr_busy_window(213, 214), -1);
   CHECK_EQ("BUSY window at the start edge", cm_msr_busy_window(213, 213), 0);
+}
+
+// Writes and status reads whose transfers meet the end of the reset sweep
+// (IDLE from edge 80) or the end of a drain. Either outcome the block gives is
+// taken when an edge of the transfer allows it.
+static void case_msr_transfers(void) {
+  int known;
+
+  // Refused by the block over the end of the sweep
+  msr_reset();
+  CHECK_EQ("MSR_COUNT_LO in the sweep, accepted by the block, refused",
+           msr_seen_write(0x214, 7, 76, 77, 0), 1);
+  CHECK_EQ("MSR_COUNT_LO over 79 and 80, refused by the block", msr_seen_write(0x214, 7, 79, 80, 1),
+           1);
+  CHECK_EQ("the block's refusal raises CFG_ERROR", cm_msr_cfg_error(), 1);
+  CHECK_EQ("MSR_COUNT_LO unchanged by both refusals", msr_read(0x214, &known), 0);
+  CHECK_EQ("MSR_COUNT_LO after the sweep, refused by the block, accepted",
+           msr_seen_write(0x214, 7, 81, 82, 1), 0);
+  CHECK_EQ("MSR_COUNT_LO written", msr_read(0x214, &known), 7);
+
+  // Accepted by the block over the same edges, then a stop at 100
+  msr_reset();
+  CHECK_EQ("START over 79 and 80, accepted by the block", msr_seen_write(0x200, 1, 79, 80, 0), 0);
+  CHECK_EQ("START accepted by the block raises no CFG_ERROR", cm_msr_cfg_error(), 0);
+  msr_check_run("run started over the end of the sweep", 81, 81 + 2048 + 64, -1, 1);
+  CHECK_EQ("STOP at 100", msr_seen_write(0x200, 2, 99, 100, 0), 0);
+  msr_check_run("run stopped at 100", 81, 2193, 101, 1);
+
+  // 64 wait states over the end of the drain at 149
+  CHECK_EQ("MSR_GATE over 120 to 185, accepted by the block",
+           msr_seen_write(0x20C, 0x00400010, 120, 185, 0), 0);
+  CHECK_EQ("MSR_GATE written", msr_read(0x20C, &known), 0x00400010);
+  CHECK_EQ("START over 186 and 187 accepted", msr_seen_write(0x200, 1, 186, 187, 0), 0);
+  msr_check_run("second run", 188, 188 + 2048 + 64, -1, 2);
+
+  // Status reads over the end of the sweep
+  msr_reset();
+  msr_until(78);
+  CHECK_EQ("MSR_STATUS over 78 and 79", msr_read(0x204, &known), 0x003);
+  CHECK_EQ("MSR_STATUS over 78 and 79 known", known, 1);
+  msr_until(79);
+  msr_read(0x204, &known);
+  CHECK_EQ("MSR_STATUS over 79 and 80 not known", known, 0);
+  CHECK_EQ("CLEARING read over 70 to 90", msr_seen_status(70, 90, 0x003, &known), 0x003);
+  CHECK_EQ("IDLE read over 70 to 90", msr_seen_status(70, 90, 0x000, &known), 0x000);
+  CHECK_EQ("FILLING read over 70 to 90 not allowed", msr_seen_status(70, 90, 0x005, &known), 0x000);
+  CHECK_EQ("a told read is known", known, 1);
+  CHECK_EQ("CLEARING read over 30 to 95, 64 wait states", msr_seen_status(30, 95, 0x003, &known),
+           0x003);
+  CHECK_EQ("a setup 66 edges back taken as the shortest transfer",
+           msr_seen_status(29, 95, 0x003, &known), 0x000);
 }
 
 // ============================================================================
@@ -1702,6 +1788,12 @@ static void case_tof_saturation(void) {
   CHECK_EQ("status from 8 edges after the pair known",
            cm_tof_status_window(228, 236, &status), 1);
   CHECK_EQ("status read after the pair", status, TOF_PAIRING | TOF_SATURATED);
+  CHECK_EQ("PAIRING without SATURATED allowed within 8 edges of the pair",
+           cm_tof_status_allowed(222, 227, TOF_PAIRING), 1);
+  CHECK_EQ("PAIRING with SATURATED allowed within 8 edges of the pair",
+           cm_tof_status_allowed(222, 227, TOF_PAIRING | TOF_SATURATED), 1);
+  CHECK_EQ("PAIRING without SATURATED not allowed from 8 edges after the pair",
+           cm_tof_status_allowed(228, 236, TOF_PAIRING), 0);
   CHECK_EQ("both pairs counted", cm_tof_counted(4), 2);
 
   // The flag stays through the drain and IDLE, and a clear ends it
@@ -1797,6 +1889,93 @@ static void case_tof_refusals(void) {
   CHECK_EQ("window 6 readback", cm_tof_register(TOF_WINDOW(6)), 0x00003F80);
   CHECK_EQ("T0 = -16384 at W = 7 keeps the window", tof_write(TOF_WINDOW(6), 0x7C000, 0xF, 442), 0);
   CHECK_EQ("window 6 at W = 7", cm_tof_register(TOF_WINDOW(6)), 0x0007C000);
+}
+
+// A write through the block model over edges setup to done, with the PSLVERR
+// the block gave. The edges reach the unit's model straight, as in the cases
+// above.
+static int tof_seen_write(int addr, uint32_t data, int64_t setup, int64_t done, int error) {
+  tof_until(done - 1);
+  cm_model_apb_transfer(setup, error, 0);
+  return cm_model_apb_write(addr, data, 0xF, done, 0);
+}
+
+// TOF_STATUS read through the block model over edges setup to done, which
+// returned `seen`
+static uint32_t tof_seen_status(int64_t setup, int64_t done, uint32_t seen, int *known) {
+  uint32_t value;
+
+  tof_until(done - 1);
+  cm_model_apb_transfer(setup, 0, seen);
+  *known = cm_model_apb_read(TOF_STATUS, &value);
+  return value;
+}
+
+static void tof_model_reset(void) {
+  cm_model_reset();
+  tof_next = 0;
+}
+
+// Writes and status reads whose transfers meet the end of the reset sweep
+// (IDLE from edge 136) or the end of a drain. Either outcome the block gives
+// is taken when an edge of the transfer allows it.
+static void case_tof_transfers(void) {
+  uint32_t slot = tof_slot_word(0, 1, 1, 2);
+  uint32_t value;
+  int      known;
+
+  // Refused by the block over the end of the sweep
+  tof_model_reset();
+  CHECK_EQ("TOF_WINDOW in the sweep, accepted by the block, refused",
+           tof_seen_write(TOF_WINDOW(0), 0x10, 10, 11, 0), 1);
+  CHECK_EQ("TOF_SLOT over 135 and 136, refused by the block",
+           tof_seen_write(TOF_SLOT(0), slot, 135, 136, 1), 1);
+  CHECK_EQ("the block's refusal raises CFG_ERROR", cm_tof_cfg_error(), 1);
+  CHECK_EQ("TOF_SLOT unchanged by the refusal", cm_tof_register(TOF_SLOT(0)), 0x00002110);
+  CHECK_EQ("TOF_WINDOW unchanged by the refusal", cm_tof_register(TOF_WINDOW(0)), 0);
+  CHECK_EQ("TOF_WINDOW after the sweep, refused by the block, accepted",
+           tof_seen_write(TOF_WINDOW(0), 0x10, 140, 141, 1), 0);
+  CHECK_EQ("TOF_WINDOW written", cm_tof_register(TOF_WINDOW(0)), 0x10);
+
+  // Accepted by the block over the same edges, and 64 wait states
+  tof_model_reset();
+  CHECK_EQ("TOF_SLOT over 135 and 136, accepted by the block",
+           tof_seen_write(TOF_SLOT(0), slot, 135, 136, 0), 0);
+  CHECK_EQ("the block's acceptance raises no CFG_ERROR", cm_tof_cfg_error(), 0);
+  CHECK_EQ("TOF_SLOT written", cm_tof_register(TOF_SLOT(0)), slot);
+  CHECK_EQ("TOF_WINDOW over 137 to 202, accepted by the block",
+           tof_seen_write(TOF_WINDOW(0), 0x10, 137, 202, 0), 0);
+
+  // ENABLE over the end of a drain, y = 210 and y = 240
+  CHECK_EQ("ENABLE at 205", tof_seen_write(TOF_CTRL, 1, 204, 205, 0), 0);
+  CHECK_EQ("ENABLE = 0 at 210", tof_seen_write(TOF_CTRL, 0, 209, 210, 0), 0);
+  CHECK_EQ("ENABLE over y + 16 and y + 17, accepted by the block",
+           tof_seen_write(TOF_CTRL, 1, 226, 227, 0), 0);
+  CHECK_EQ("PAIRING after the accepted ENABLE", cm_tof_status(228), TOF_PAIRING);
+  CHECK_EQ("ENABLE = 0 at 240", tof_seen_write(TOF_CTRL, 0, 239, 240, 0), 0);
+  CHECK_EQ("ENABLE over y + 16 and y + 17, refused by the block",
+           tof_seen_write(TOF_CTRL, 1, 256, 257, 1), 1);
+  CHECK_EQ("the refused ENABLE raises CFG_ERROR", cm_tof_cfg_error(), 1);
+  CHECK_EQ("IDLE after the refused ENABLE", cm_tof_status(258), TOF_IDLE);
+  CHECK_EQ("TOF_CTRL reads 0", cm_tof_register(TOF_CTRL), 0);
+
+  // Status reads over the end of the sweep
+  tof_model_reset();
+  tof_until(134);
+  CHECK_EQ("TOF_STATUS over 134 and 135 known", cm_model_apb_read(TOF_STATUS, &value), 1);
+  CHECK_EQ("TOF_STATUS over 134 and 135", value, TOF_CLEARING);
+  tof_until(135);
+  CHECK_EQ("TOF_STATUS over 135 and 136 not known", cm_model_apb_read(TOF_STATUS, &value), 0);
+  CHECK_EQ("CLEARING read over 130 to 140", tof_seen_status(130, 140, TOF_CLEARING, &known),
+           TOF_CLEARING);
+  CHECK_EQ("IDLE read over 130 to 140", tof_seen_status(130, 140, TOF_IDLE, &known), TOF_IDLE);
+  CHECK_EQ("PAIRING read over 130 to 140 not allowed", tof_seen_status(130, 140, TOF_PAIRING, &known),
+           TOF_IDLE);
+  CHECK_EQ("a told read is known", known, 1);
+  CHECK_EQ("CLEARING read over 135 to 200, 64 wait states",
+           tof_seen_status(135, 200, TOF_CLEARING, &known), TOF_CLEARING);
+  CHECK_EQ("a setup 66 edges back taken as the shortest transfer",
+           tof_seen_status(134, 200, TOF_CLEARING, &known), TOF_IDLE);
 }
 
 // Design review case: T = 32, DT = 256 samples, W = 4, T0 = 2,000. A1 at
@@ -1895,8 +2074,8 @@ static void case_tof_model(void) {
   cm_model_apb_write(0x440, 0x241, 0xF, 0, 1);
   load_root_tree(0x00400064);
   CHECK_EQ("RUN at edge 0", cm_model_apb_write(0x008, 1, 0xF, 0, 1), 0);
-  CHECK_EQ("TOF_SLOT checked in the reset sweep refused",
-           cm_model_apb_write(TOF_SLOT(0), 0x00012210, 0xF, 137, 0), 1);
+  CHECK_EQ("TOF_SLOT in the reset sweep refused",
+           cm_model_apb_write(TOF_SLOT(0), 0x00012210, 0xF, 135, 0), 1);
   CHECK_EQ("TOF_SLOT through the model",
            cm_model_apb_write(TOF_SLOT(0), 0x00012210, 0xF, 140, 0), 0);
   CHECK_EQ("ENABLE through the model", cm_model_apb_write(TOF_CTRL, 1, 0xF, 144, 0), 0);
@@ -1997,11 +2176,13 @@ int main(void) {
   case_msr_stop_filling();
   case_msr_saturation();
   case_msr_refusals();
+  case_msr_transfers();
   case_tof_reset();
   case_tof_pairs();
   case_tof_wide();
   case_tof_saturation();
   case_tof_refusals();
+  case_tof_transfers();
   case_tof_bound();
   case_tof_later_role();
   case_tof_model();
