@@ -42,6 +42,9 @@ module cm_tb_apb
   int unsigned reads_done;
   int unsigned wait_max;
 
+  // Setup edge of the last transfer, for the model's judgment of it
+  longint      setup_edge;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -151,7 +154,8 @@ module cm_tb_apb
     if (waited - 1 > int'(wait_max)) wait_max = waited - 1;
 
     #(AT_HOST);
-    done_edge = tb_edge;
+    done_edge  = tb_edge;
+    setup_edge = done_edge - waited;
     if (!ready && !tb_in_reset) begin
       tb_error($sformatf("APB %s 0x%04h did not complete within %0d cycles",
                          write ? "write" : "read", addr, MAX_WAIT));
@@ -186,6 +190,7 @@ module cm_tb_apb
 
       if (request_write) begin
         writes_done++;
+        cm_model_apb_transfer(setup_edge, int'(error), rdata);
         model_error = cm_model_apb_write(request_addr, request_data, request_strb, done_edge,
                                          int'(idle));
         if (model_error != int'(error)) begin
@@ -212,12 +217,14 @@ module cm_tb_apb
             tb_error($sformatf("%s at 0x%04h: expected 0x%08h, seen 0x%08h (PSLVERR %0d)",
                                request_label, request_addr, request_expected, rdata, error));
           end
-        end else if (request_read == READ_MODEL && compare_reads && !error
-                     && cm_model_apb_read(request_addr, expected) != 0) begin
-          tb_reads_checked++;
-          if (expected != rdata) begin
-            tb_error($sformatf("APB read 0x%04h: expected 0x%08h (model), seen 0x%08h",
-                               request_addr, expected, rdata));
+        end else if (request_read == READ_MODEL && compare_reads && !error) begin
+          cm_model_apb_transfer(setup_edge, int'(error), rdata);
+          if (cm_model_apb_read(request_addr, expected) != 0) begin
+            tb_reads_checked++;
+            if (expected != rdata) begin
+              tb_error($sformatf("APB read 0x%04h: expected 0x%08h (model), seen 0x%08h",
+                                 request_addr, expected, rdata));
+            end
           end
         end
       end

@@ -14,6 +14,8 @@ package cm_tb_pkg;
   import "DPI-C" function void cm_model_reset();
   import "DPI-C" function int cm_model_apb_write(
     input int addr, input int unsigned data, input int strb, input longint edge_k, input int idle);
+  import "DPI-C" function void cm_model_apb_transfer(
+    input longint setup_k, input int pslverr, input int unsigned rdata);
   import "DPI-C" function int cm_model_apb_read(input int addr, output int unsigned data);
   import "DPI-C" function int cm_model_apb_read_error(input int addr, input int idle);
   import "DPI-C" function void cm_model_sample(input int ch, input longint edge_k, input int code);

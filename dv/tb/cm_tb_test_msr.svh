@@ -479,7 +479,10 @@
     int          busy;
     int          spec;
     msr_bus(1'b1, msr_op_addr, msr_op_data, msr_op_strb, msr_op_target, unused, error, setup, done);
-    // The block's idle state is not read here, so the model is told nothing of it
+    // The block's idle state is not read here, so the model is told nothing of
+    // it. It is told the transfer, so that a write meeting the end of BUSY
+    // takes the outcome the block gave.
+    cm_model_apb_transfer(setup, int'(error), 0);
     model_error = cm_model_apb_write(msr_op_addr, msr_op_data, msr_op_strb, done, 0);
     #(AT_MSR - AT_HOST);
     busy = msr_register(msr_op_addr) ? cm_msr_busy_window(setup, done) : 0;

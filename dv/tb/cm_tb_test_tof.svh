@@ -535,12 +535,10 @@
         if (check < 0) begin
           tb_error($sformatf("%s: write 0x%04h %s, the model's outcome at no edge of %0d to %0d",
                              tof_op_label, tof_op_addr, error ? "refused" : "accepted", setup, done));
-          check = done;
         end
-        model_error = cm_tof_write(tof_op_addr, tof_op_data, tof_op_strb, done, check);
-      end else begin
-        model_error = cm_model_apb_write(tof_op_addr, tof_op_data, tof_op_strb, done, int'(tof_op_idle));
       end
+      cm_model_apb_transfer(setup, int'(error), 0);
+      model_error = cm_model_apb_write(tof_op_addr, tof_op_data, tof_op_strb, done, int'(tof_op_idle));
       if (int'(cause && error) != cm_tof_cfg_error()) begin
         tb_error($sformatf("%s: write 0x%04h <- 0x%08h: CFG_ERROR %0d by section 19.5, model %0d",
                            tof_op_label, tof_op_addr, tof_op_data, cause && error, cm_tof_cfg_error()));
