@@ -12,6 +12,7 @@
   localparam int     MSR_R_EDGES     = 131;
   localparam int     MSR_R_START_TS  = 132;
   localparam longint MSR_DRAIN_EDGES = 48;
+  localparam longint MSR_SWEEP_EDGES = 80;
   // MSR_DONE sets its bit of IRQ_STATUS one edge after the run is IDLE
   localparam longint MSR_DONE_EDGES = MSR_DRAIN_EDGES + 1;
   localparam int     MSR_READ_BOUND  = 64;
@@ -1179,6 +1180,53 @@
     msr_compare(label);
   endtask
 
+  // Writes whose transfers meet the end of a clear sweep or of a drain, set
+  // up at each edge from before the transfer can reach the end to after it.
+  // The block may accept or refuse those that meet it, and the model and the
+  // register shadows follow its outcome.
+  task automatic msr_busy_end_writes(input string label);
+    int          addrs[5] = '{REG_MSR_CTRL, REG_MSR_CTRL, REG_MSR_SELECT, REG_MSR_DELAY,
+                              REG_MSR_COUNT_LO};
+    int          outcomes[2];
+    longint      latency_w;
+    longint      idle_edge;
+    int unsigned data;
+    string       name;
+    msr_setup(0, 1, 1, 30, 'h000F_FFFF, label);
+    latency_w = msr_write_latency();
+    outcomes  = '{0, 0};
+    for (int at_drain = 0; at_drain < 2; at_drain++) begin
+      for (int kind = 0; kind < 5; kind++) begin
+        for (longint offset = -latency_w - 2; offset <= 1; offset++) begin
+          name = $sformatf("%s: kind %0d set up %0d edges from the end of %s", label, kind, offset,
+                           at_drain != 0 ? "the drain" : "the sweep");
+          if (at_drain != 0) begin
+            msr_start(name);
+            idle_edge = msr_run_u + MSR_DRAIN_EDGES;
+          end else begin
+            msr_write(REG_MSR_CTRL, MSR_CLEAR, 'hF, MSR_ACCEPT, name);
+            idle_edge = msr_op_done + MSR_SWEEP_EDGES + 1;
+          end
+          case (kind)
+            0:       data = MSR_START;
+            1:       data = MSR_CLEAR;
+            2:       data = msr_select ^ 'h0000_00FF;
+            3:       data = msr_delay == 1 ? 2 : 1;
+            default: data = msr_count_lo == 30 ? 31 : 30;
+          endcase
+          msr_write_at(addrs[kind], data, idle_edge + offset, MSR_EITHER, name);
+          if (cm_msr_busy_window(msr_op_setup, msr_op_done) < 0) outcomes[msr_op_error]++;
+          msr_wait_idle(name);
+          msr_read_back(name);
+        end
+      end
+    end
+    tb_note($sformatf("%s: %0d writes met the end of BUSY, %0d accepted and %0d refused", label,
+                      outcomes[0] + outcomes[1], outcomes[0], outcomes[1]));
+    if (outcomes[0] + outcomes[1] == 0) tb_error($sformatf("%s: no write met the end of BUSY", label));
+    msr_compare(label);
+  endtask
+
   // START_TS far from the other results after a sync load, and the high
   // word following the last low-word read of any result
   task automatic msr_snapshot(input string label);
@@ -1269,6 +1317,7 @@
     msr_clearing_refusals("msr_registers CLEARING");
     msr_run_refusals("msr_registers run");
     msr_draining_refusals("msr_registers DRAINING");
+    msr_busy_end_writes("msr_registers end of BUSY");
     msr_snapshot("msr_registers snapshot");
     msr_done_interrupt("msr_registers MSR_DONE");
     stop_run("msr_registers", 1'b0);
