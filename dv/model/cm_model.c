@@ -1046,8 +1046,8 @@ void cm_model_reset(void) {
 // ============================================================================
 // Transfers
 // ============================================================================
-// A read or write completes within 64 wait states (Interface Specification,
-// section 14.1)
+// A transfer holds at most 64 wait states, so its setup edge is at most 65
+// edges before its completion
 #define APB_WAIT_MAX 64
 
 void cm_model_apb_transfer(int64_t setup, int pslverr, uint32_t rdata) {

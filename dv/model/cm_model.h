@@ -39,14 +39,14 @@ void cm_model_apb_transfer(int64_t setup, int pslverr, uint32_t rdata);
 // value differs from it.
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle);
 
-// An APB read completing at the edge after the last one given to
-// cm_model_advance. Returns 1 when the model knows the value exactly (it is
-// then in *data), 0 when the value depends on timing the model does not
-// track. Model page registers and the model window read the bank named by
-// BANK_SEL.SEL. TOF_STATUS and MSR_STATUS are taken at any edge of the
-// transfer. Told the value read, the model returns it when some edge gives it
-// and the value at completion otherwise. Untold, it knows the value only when
-// every edge gives the same.
+// An APB read completing at the edge after the last one the model was given.
+// Returns 1 when the model knows the value exactly (it is then in *data), 0
+// when the value depends on timing the model does not track. Model page
+// registers and the model window read the bank named by BANK_SEL.SEL.
+// TOF_STATUS and MSR_STATUS are taken at any edge of the transfer. Told the
+// value read, the model returns it when some edge gives it and the value at
+// completion otherwise. Untold, it knows the value only when every edge gives
+// the same.
 int cm_model_apb_read(int addr, uint32_t *data);
 
 // Expected PSLVERR of an APB read (unmapped address, or the model
