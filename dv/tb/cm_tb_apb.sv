@@ -155,7 +155,7 @@ module cm_tb_apb
 
     #(AT_HOST);
     done_edge  = tb_edge;
-    setup_edge = done_edge - waited;
+    setup_edge = done_edge - longint'(waited);
     if (!ready && !tb_in_reset) begin
       tb_error($sformatf("APB %s 0x%04h did not complete within %0d cycles",
                          write ? "write" : "read", addr, MAX_WAIT));
