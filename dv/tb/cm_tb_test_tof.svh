@@ -116,6 +116,19 @@
   int          tof_std_class [NUM_CHANNELS];
   longint      tof_last_strobe;
 
+  // Every strobe while tof_logging is set, with the L of its run, for the
+  // random test's checks against the generator and the event ring
+  typedef struct {
+    longint edge_k;
+    int     channel;
+    int     class_id;
+    int     fine;
+    int     latency;
+  } tof_logged_t;
+
+  bit          tof_logging;
+  tof_logged_t tof_log       [$];
+
   function automatic void tof_own_clear();
     for (int s = 0; s < TOF_SLOTS; s++) begin
       for (int bin = 0; bin < TOF_BINS; bin++) tof_own[s][bin] = 0;
@@ -208,6 +221,10 @@
         tof_events.push_back('{edge_k: edge_k, channel: ch, class_id: class_id,
                                time_c: 8 * edge_k + longint'(fine)});
       end
+      if (tof_logging) begin
+        tof_log.push_back('{edge_k: edge_k, channel: ch, class_id: class_id, fine: fine,
+                            latency: latency});
+      end
     end
     if (tof_tally_due >= 0 && edge_k >= tof_tally_due) begin
       tof_tally(tof_pair_first, tof_tally_due);
@@ -221,6 +238,7 @@
 
   initial begin : p_tof_monitor
     tof_active       = 1'b0;
+    tof_logging      = 1'b0;
     tof_collect      = 1'b1;
     tof_fine_check   = 1'b1;
     tof_fine_checked = 0;
