@@ -1309,6 +1309,7 @@ module cm_tb_test
   `include "cm_tb_test_hist.svh"
   `include "cm_tb_test_msr.svh"
   `include "cm_tb_test_tof.svh"
+  `include "cm_tb_test_tof_random.svh"
 
   // ==========================================================================
   // Selection
@@ -1377,6 +1378,7 @@ module cm_tb_test
     TEST_TOF_REGISTERS,
     TEST_TOF_SATURATION,
     TEST_TOF_RESET,
+    TEST_TOF_RANDOM,
     TEST_NONE
   } test_e;
 
@@ -1448,6 +1450,7 @@ module cm_tb_test
       "tof_registers":            return TEST_TOF_REGISTERS;
       "tof_saturation":           return TEST_TOF_SATURATION;
       "tof_reset":                return TEST_TOF_RESET;
+      "tof_random":               return TEST_TOF_RANDOM;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1827,6 +1830,17 @@ module cm_tb_test
   initial begin : p_tof_reset
     wait (run_test == TEST_TOF_RESET);
     tof_reset();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_random
+    int rounds;
+    int edges;
+    wait (run_test == TEST_TOF_RANDOM);
+    if (!$value$plusargs("tof_rounds=%d", rounds)) rounds = 8;
+    if (!$value$plusargs("tof_edges=%d", edges)) edges = 24000;
+    cm_tb.cycle_budget = 300000 + 2 * longint'(rounds) * (longint'(edges) + 20000);
+    tof_random();
     run_done = 1'b1;
   end
 
