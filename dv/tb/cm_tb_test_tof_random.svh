@@ -10,28 +10,28 @@
   localparam longint TOF_TRUTH_EDGES    = 2000;
 
   // Sources of the current round
-  int          tof_rnd_start  [TOF_FLIGHTS];
-  int          tof_rnd_stop   [TOF_FLIGHTS];
-  int          tof_rnd_kind   [TOF_FLIGHTS];
-  real         tof_rnd_mean   [TOF_FLIGHTS];
-  real         tof_rnd_sigma  [TOF_FLIGHTS];
-  real         tof_rnd_rate   [TOF_FLIGHTS];
-  real         tof_rnd_poisson[NUM_CHANNELS];
+  int          tof_random_start  [TOF_FLIGHTS];
+  int          tof_random_stop   [TOF_FLIGHTS];
+  int          tof_random_kind   [TOF_FLIGHTS];
+  real         tof_random_mean   [TOF_FLIGHTS];
+  real         tof_random_sigma  [TOF_FLIGHTS];
+  real         tof_random_rate   [TOF_FLIGHTS];
+  real         tof_random_poisson[NUM_CHANNELS];
 
   // Run and log bookkeeping
-  bit          tof_rnd_running;
-  int          tof_rnd_log_first;
-  int          tof_rnd_flight_first;
-  int          tof_rnd_syncs;
-  int          tof_rnd_restarts;
-  int          tof_rnd_refusals;
-  int          tof_rnd_busy_reads;
-  int          tof_rnd_live_enables;
-  int          tof_rnd_live_disables;
+  bit          tof_random_running;
+  int          tof_random_log_first;
+  int          tof_random_flight_first;
+  int          tof_random_syncs;
+  int          tof_random_restarts;
+  int          tof_random_refusals;
+  int          tof_random_busy_reads;
+  int          tof_random_live_enables;
+  int          tof_random_live_disables;
 
   // Sync loads: TS(load edge) = value
-  longint      tof_rnd_load_edge [$];
-  longint      tof_rnd_load_value[$];
+  longint      tof_random_load_edge [$];
+  longint      tof_random_load_value[$];
 
   // Flight pairs against the generator, grouped by kind and by the phases of
   // the start and stop channels
@@ -49,11 +49,11 @@
   // ==========================================================================
   // Draws
   // ==========================================================================
-  function automatic real tof_rnd_real(real low, real high);
+  function automatic real tof_random_real(real low, real high);
     return low + (high - low) * real'(prng_next(prng) % 100001) / 100000.0;
   endfunction
 
-  function automatic int tof_rnd_classes();
+  function automatic int tof_random_classes();
     case (prng_range(prng, 0, 7))
       0:       return 0;
       1, 2, 3: return 'hF;
@@ -61,7 +61,7 @@
     endcase
   endfunction
 
-  function automatic longint tof_rnd_clamp(longint t0, longint span);
+  function automatic longint tof_random_clamp(longint t0, longint span);
     if (t0 < -TOF_WINDOW_REACH) return -TOF_WINDOW_REACH;
     if (t0 + span > TOF_WINDOW_REACH) return TOF_WINDOW_REACH - span;
     return t0;
@@ -69,7 +69,7 @@
 
   // Flight pairs on a random pairing of the sixteen channels, and Poisson
   // pulses beside them, at most 1 Mcps a channel
-  function automatic void tof_rnd_sources();
+  function automatic void tof_random_sources();
     int  order[NUM_CHANNELS];
     real rates[4]  = '{0.0, 200.0e3, 350.0e3, 500.0e3};
     real sigmas[4] = '{0.0, 0.1, 0.5, 2.0};
@@ -84,31 +84,31 @@
       order[other] = swap;
     end
     for (int k = 0; k < TOF_FLIGHTS; k++) begin
-      tof_rnd_start[k] = order[2 * k];
-      tof_rnd_stop[k]  = order[2 * k + 1];
-      tof_rnd_kind[k]  = prng_range(prng, 0, 1);
+      tof_random_start[k] = order[2 * k];
+      tof_random_stop[k]  = order[2 * k + 1];
+      tof_random_kind[k]  = prng_range(prng, 0, 1);
       case (prng_range(prng, 0, 3))
-        0:       tof_rnd_mean[k] = tof_rnd_real(-40.0, 40.0);
-        1:       tof_rnd_mean[k] = tof_rnd_real(-1.0, 1.0);
-        2:       tof_rnd_mean[k] = 0.25 * real'(prng_range(prng, -2, 2));
-        default: tof_rnd_mean[k] = tof_rnd_real(-8.0, 8.0);
+        0:       tof_random_mean[k] = tof_random_real(-40.0, 40.0);
+        1:       tof_random_mean[k] = tof_random_real(-1.0, 1.0);
+        2:       tof_random_mean[k] = 0.25 * real'(prng_range(prng, -2, 2));
+        default: tof_random_mean[k] = tof_random_real(-8.0, 8.0);
       endcase
-      tof_rnd_sigma[k] = sigmas[prng_range(prng, 0, 3)];
-      tof_rnd_rate[k]  = rates[prng_range(prng, 0, 3)];
+      tof_random_sigma[k] = sigmas[prng_range(prng, 0, 3)];
+      tof_random_rate[k]  = rates[prng_range(prng, 0, 3)];
     end
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) tof_rnd_poisson[ch] = poisson[prng_range(prng, 0, 4)];
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) tof_random_poisson[ch] = poisson[prng_range(prng, 0, 4)];
   endfunction
 
   // T of the flight pair k on its start and stop channels, in units
-  function automatic longint tof_rnd_flight_units(int k);
-    return 8 * (cm_tb.u_adc.first_edge[tof_rnd_stop[k]] - cm_tb.u_adc.first_edge[tof_rnd_start[k]])
-           + longint'(16.0 * tof_rnd_mean[k]);
+  function automatic longint tof_random_flight_units(int k);
+    return 8 * (cm_tb.u_adc.first_edge[tof_random_stop[k]] - cm_tb.u_adc.first_edge[tof_random_start[k]])
+           + longint'(16.0 * tof_random_mean[k]);
   endfunction
 
   // Half the slots follow a flight pair either way round, with the peak in
   // the window; the others take any channels and a window anywhere in the
   // reach
-  function automatic void tof_rnd_slots();
+  function automatic void tof_random_slots();
     for (int s = 0; s < TOF_SLOTS; s++) begin
       int     shift;
       int     k;
@@ -120,23 +120,23 @@
       shift = prng_range(prng, 0, 7);
       span  = longint'(TOF_BINS) << shift;
       k     = prng_range(prng, 0, TOF_FLIGHTS - 1);
-      if (coin() == 1 && tof_rnd_rate[k] > 0.0) begin
-        center = tof_rnd_flight_units(k);
+      if (coin() == 1 && tof_random_rate[k] > 0.0) begin
+        center = tof_random_flight_units(k);
         if (coin() == 1) begin
-          start  = tof_rnd_start[k];
-          stop   = tof_rnd_stop[k];
+          start  = tof_random_start[k];
+          stop   = tof_random_stop[k];
         end else begin
-          start  = tof_rnd_stop[k];
-          stop   = tof_rnd_start[k];
+          start  = tof_random_stop[k];
+          stop   = tof_random_start[k];
           center = -center;
         end
-        t0 = tof_rnd_clamp(center - span * longint'(prng_range(prng, 8, 120)) / 128, span);
+        t0 = tof_random_clamp(center - span * longint'(prng_range(prng, 8, 120)) / 128, span);
       end else begin
         start = prng_range(prng, 0, NUM_CHANNELS - 1);
         stop  = (start + prng_range(prng, 1, NUM_CHANNELS - 1)) % NUM_CHANNELS;
         t0    = -TOF_WINDOW_REACH + longint'(prng_range(prng, 0, int'(2 * TOF_WINDOW_REACH - span)));
       end
-      tof_plan_slot[s]   = tof_slot_word(start, stop, tof_rnd_classes(), tof_rnd_classes(),
+      tof_plan_slot[s]   = tof_slot_word(start, stop, tof_random_classes(), tof_random_classes(),
                                          prng_range(prng, 0, 7) != 0);
       tof_plan_window[s] = tof_window_word(t0, shift);
     end
@@ -145,43 +145,43 @@
   // ==========================================================================
   // Traffic and runs
   // ==========================================================================
-  task automatic tof_rnd_traffic(input bit on);
+  task automatic tof_random_traffic(input bit on);
     for (int k = 0; k < TOF_FLIGHTS; k++) begin
       if (on) begin
-        pg_flight_set(k, "start_channel", real'(tof_rnd_start[k]));
-        pg_flight_set(k, "stop_channel", real'(tof_rnd_stop[k]));
-        pg_flight_set(k, "kind", real'(tof_rnd_kind[k]));
-        pg_flight_set(k, "flight_mean", tof_rnd_mean[k]);
-        pg_flight_set(k, "flight_sigma", tof_rnd_sigma[k]);
+        pg_flight_set(k, "start_channel", real'(tof_random_start[k]));
+        pg_flight_set(k, "stop_channel", real'(tof_random_stop[k]));
+        pg_flight_set(k, "kind", real'(tof_random_kind[k]));
+        pg_flight_set(k, "flight_mean", tof_random_mean[k]);
+        pg_flight_set(k, "flight_sigma", tof_random_sigma[k]);
       end
-      pg_flight_set(k, "rate_cps", on ? tof_rnd_rate[k] : 0.0);
+      pg_flight_set(k, "rate_cps", on ? tof_random_rate[k] : 0.0);
     end
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) pg_set(ch, "rate_cps", on ? tof_rnd_poisson[ch] : 0.0);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) pg_set(ch, "rate_cps", on ? tof_random_poisson[ch] : 0.0);
   endtask
 
   // Traffic off and every pulse released
-  task automatic tof_rnd_quiet();
-    tof_rnd_traffic(1'b0);
+  task automatic tof_random_quiet();
+    tof_random_traffic(1'b0);
     samples(latency / 2 + 400);
   endtask
 
-  task automatic tof_rnd_run_start(input string label);
+  task automatic tof_random_run_start(input string label);
     tof_start_run(label);
-    tof_rnd_running   = 1'b1;
-    tof_rnd_log_first = tof_log.size();
+    tof_random_running   = 1'b1;
+    tof_random_log_first = tof_log.size();
     samples(80);
   endtask
 
   // The block must be quiet. The event ring's records of the run are checked
   // against the fine fields of its strobes once the run has stopped.
-  task automatic tof_rnd_run_stop(input string label);
+  task automatic tof_random_run_stop(input string label);
     stop_run(label, 1'b0);
-    tof_rnd_running = 1'b0;
+    tof_random_running = 1'b0;
     tof_ring_check(label);
   endtask
 
   // A new L between runs, from L_min to 4,095
-  task automatic tof_rnd_latency();
+  task automatic tof_random_latency();
     int unsigned minimum;
     wait_calc();
     cm_tb.u_apb.read_ok(REG_LATENCY_MIN, minimum);
@@ -192,7 +192,7 @@
 
   // A sync load of a random 48-bit value, sampled two edges after the call
   // and taking effect four edges later
-  task automatic tof_rnd_sync(input string label);
+  task automatic tof_random_sync(input string label);
     longint value;
     longint load_edge;
     value = longint'(prng_next(prng)) << 32;
@@ -204,30 +204,40 @@
     #(AT_HOST);
     load_edge = tb_edge + 2 + 4;
     cm_tb.pulse_sync(3);
-    tof_rnd_load_edge.push_back(load_edge);
-    tof_rnd_load_value.push_back(value);
-    tof_rnd_syncs++;
+    tof_random_load_edge.push_back(load_edge);
+    tof_random_load_value.push_back(value);
+    tof_random_syncs++;
     tb_note($sformatf("%s: TS loaded with 0x%012h at edge %0d", label, value, load_edge));
   endtask
 
-  // Busy-refused slot and window writes and bin reads while pairing
-  task automatic tof_rnd_busy_access(input string label);
-    int unsigned value;
-    int          s;
+  // A slot or window write refused while pairing
+  task automatic tof_random_refusal(input string label);
+    int s;
     s = prng_range(prng, 0, TOF_SLOTS - 1);
     if (coin() == 1) begin
       tof_write(tof_slot_addr(s), tof_slot_word(1, 2, 'hF, 'hF, 1'b1), 'hF, TOF_REFUSE, label);
     end else begin
       tof_write(tof_window_addr(s), tof_window_word(0, 0), 'hF, TOF_REFUSE, label);
     end
-    tof_rnd_refusals++;
+    tof_random_refusals++;
     tof_cause_clear();
-    for (int index = 0; index < 4; index++) begin
+  endtask
+
+  // Bin reads while pairs are formed, half of them of a slot's fullest bin
+  task automatic tof_random_reads(input string label, input int count);
+    int unsigned value;
+    for (int index = 0; index < count; index++) begin
+      int s;
       int bin;
       s   = prng_range(prng, 0, TOF_SLOTS - 1);
       bin = prng_range(prng, 0, TOF_BINS - 1);
+      if (coin() == 1) begin
+        for (int other = 0; other < TOF_BINS; other++) begin
+          if (cm_tof_bin(s, other) > cm_tof_bin(s, bin)) bin = other;
+        end
+      end
       tof_read(tof_bin_addr(s, bin), label, value);
-      tof_rnd_busy_reads++;
+      tof_random_busy_reads++;
     end
   endtask
 
@@ -239,49 +249,50 @@
   // round. It ends with traffic flowing or after the block is quiet. Between
   // its parts come sync loads, refused writes, reads and a run restart with
   // a new L.
-  task automatic tof_rnd_round(input int round, input int edges);
+  task automatic tof_random_round(input int round, input int edges);
     string label;
     int    mode;
     int    part_edges;
     label = $sformatf("tof_random round %0d", round);
     if (prng_range(prng, 0, 2) == 0) tof_clear(label);
-    tof_rnd_sources();
-    tof_rnd_slots();
+    tof_random_sources();
+    tof_random_slots();
     for (int s = 0; s < TOF_SLOTS; s++) tof_set_slot(s, tof_plan_slot[s], tof_plan_window[s], label);
-    tof_rnd_flight_first = pg_flight_count();
+    tof_random_flight_first = pg_flight_count();
 
     mode = prng_range(prng, 0, 2);
     if (mode == 0) begin
-      if (tof_rnd_running) tof_rnd_run_stop(label);
-      if (coin() == 1) tof_rnd_latency();
+      if (tof_random_running) tof_random_run_stop(label);
+      if (coin() == 1) tof_random_latency();
       tof_enable(label);
       cycles(prng_range(prng, 2, 400));
-      tof_rnd_run_start(label);
-      tof_rnd_traffic(1'b1);
+      tof_random_run_start(label);
+      tof_random_traffic(1'b1);
     end else begin
-      if (mode == 1 && tof_rnd_running) tof_rnd_run_stop(label);
-      if (!tof_rnd_running) tof_rnd_run_start(label);
-      tof_rnd_traffic(1'b1);
+      if (mode == 1 && tof_random_running) tof_random_run_stop(label);
+      if (!tof_random_running) tof_random_run_start(label);
+      tof_random_traffic(1'b1);
       cycles(prng_range(prng, 200, 4000));
       tof_enable(label);
-      tof_rnd_live_enables++;
+      tof_random_live_enables++;
     end
     tb_note($sformatf("%s: mode %0d, L %0d, pairing from edge %0d", label, mode, latency, tof_pair_first));
 
     part_edges = edges / 4;
     for (int part = 0; part < 4; part++) begin
       cycles(prng_range(prng, part_edges / 2, part_edges));
+      tof_random_reads(label, 3);
       case (prng_range(prng, 0, 5))
-        0:       tof_rnd_sync(label);
-        1:       tof_rnd_busy_access(label);
+        0:       tof_random_sync(label);
+        1:       tof_random_refusal(label);
         2: begin
           if (part < 3) begin
-            tof_rnd_quiet();
-            tof_rnd_run_stop(label);
-            if (coin() == 1) tof_rnd_latency();
-            tof_rnd_run_start(label);
-            tof_rnd_traffic(1'b1);
-            tof_rnd_restarts++;
+            tof_random_quiet();
+            tof_random_run_stop(label);
+            if (coin() == 1) tof_random_latency();
+            tof_random_run_start(label);
+            tof_random_traffic(1'b1);
+            tof_random_restarts++;
           end
         end
         default: ;
@@ -290,15 +301,15 @@
 
     if (coin() == 1) begin
       tof_disable(label);
-      tof_rnd_live_disables++;
-      tof_rnd_quiet();
+      tof_random_live_disables++;
+      tof_random_quiet();
     end else begin
-      tof_rnd_quiet();
+      tof_random_quiet();
       tof_disable(label);
     end
     tof_compare(label);
     tof_truth_round(label);
-    if (prng_range(prng, 0, 2) == 0) tof_rnd_run_stop(label);
+    if (prng_range(prng, 0, 2) == 0) tof_random_run_stop(label);
   endtask
 
   // ==========================================================================
@@ -334,7 +345,7 @@
     end
     matched   = 0;
     round_sum = 0.0;
-    for (int index = tof_rnd_flight_first; index < pg_flight_count(); index++) begin
+    for (int index = tof_random_flight_first; index < pg_flight_count(); index++) begin
       real    start;
       real    flight;
       int     start_channel;
@@ -372,7 +383,7 @@
       matched++;
     end
     tb_note($sformatf("%s: %0d flight pairs drawn, %0d found among the strobes, mean c_stop - c_start %0.2f units from the flight time",
-                      label, pg_flight_count() - tof_rnd_flight_first, matched,
+                      label, pg_flight_count() - tof_random_flight_first, matched,
                       matched == 0 ? 0.0 : round_sum / real'(matched)));
   endtask
 
@@ -443,9 +454,9 @@
   // ==========================================================================
   // TS at an edge from the sync loads made by the test
   function automatic longint tof_ts_at(longint edge_k);
-    for (int index = tof_rnd_load_edge.size() - 1; index >= 0; index--) begin
-      if (tof_rnd_load_edge[index] <= edge_k) begin
-        return (tof_rnd_load_value[index] + edge_k - tof_rnd_load_edge[index]) & TOF_TS_MASK;
+    for (int index = tof_random_load_edge.size() - 1; index >= 0; index--) begin
+      if (tof_random_load_edge[index] <= edge_k) begin
+        return (tof_random_load_value[index] + edge_k - tof_random_load_edge[index]) & TOF_TS_MASK;
       end
     end
     return edge_k & TOF_TS_MASK;
@@ -466,7 +477,7 @@
     wrong   = 0;
     missing = 0;
     checked = 0;
-    for (int index = tof_rnd_log_first; index < tof_log.size(); index++) begin
+    for (int index = tof_random_log_first; index < tof_log.size(); index++) begin
       longint trigger;
       longint key;
       longint base_offset;
@@ -509,7 +520,7 @@
     tof_ring_matched += checked - missing;
     tb_note($sformatf("%s: %0d fine fields against %0d ring records, %0d differ, %0d without a record",
                       label, checked, cm_tb.u_ring.kept.size(), wrong, missing));
-    tof_rnd_log_first = tof_log.size();
+    tof_random_log_first = tof_log.size();
   endtask
 
   // ==========================================================================
@@ -532,19 +543,19 @@
     pg_flight_set(-1, "amp_min", 800.0);
     enable_channels('1);
     tof_block_begin("model_trained.apb", "", 16'(prng_next(prng)), 10000, 1'b0);
-    tof_rnd_running   = 1'b1;
-    tof_rnd_log_first = 0;
+    tof_random_running   = 1'b1;
+    tof_random_log_first = 0;
     tb_note($sformatf("%s: %0d rounds of about %0d edges, channel phases 0x%04h", label, rounds, edges,
                       cm_tb.u_adc.phase));
 
-    for (int round = 0; round < rounds; round++) tof_rnd_round(round, edges);
-    if (tof_rnd_running) tof_rnd_run_stop(label);
+    for (int round = 0; round < rounds; round++) tof_random_round(round, edges);
+    if (tof_random_running) tof_random_run_stop(label);
     host_stop();
 
     tof_truth_summary(label, longint'(rounds) * longint'(edges) / TOF_TRUTH_EDGES);
     tb_note($sformatf("%s: %0d sync loads, %0d run restarts while pairing, %0d enables and %0d disables with traffic flowing, %0d refused writes and %0d bin reads while pairing, %0d of %0d fine fields matched to ring records",
-                      label, tof_rnd_syncs, tof_rnd_restarts, tof_rnd_live_enables, tof_rnd_live_disables,
-                      tof_rnd_refusals, tof_rnd_busy_reads, tof_ring_matched, tof_ring_fields));
+                      label, tof_random_syncs, tof_random_restarts, tof_random_live_enables, tof_random_live_disables,
+                      tof_random_refusals, tof_random_busy_reads, tof_ring_matched, tof_ring_fields));
     if (tof_ring_fields == 0) tb_error($sformatf("%s: no fine field compared with the ring", label));
     cm_tb.u_ring.keep = 1'b0;
     tof_logging       = 1'b0;
