@@ -2148,10 +2148,13 @@
         drawn[k]++;
       end
     end
+    // The expected T is the flight time on the two channels' sample edges,
+    // which lie one edge apart where the channels take different phases
     for (int k = 0; k < TOF_FLIGHT_SLOTS; k++) begin
       $display("TOF %s flight pair %0d: kind %0d, %0d pairs drawn, mean %0.3f samples (%0.3f set), %0d pairs in slot %0d's window",
                label, k, tof_flight_kind[k], drawn[k], drawn[k] == 0 ? 0.0 : sums[k] / real'(drawn[k]),
                tof_flight_mean[k], tof_own_count[k], k);
-      tof_peak(k, 16.0 * tof_flight_mean[k], label);
+      tof_peak(k, 16.0 * tof_flight_mean[k] + 8.0 * real'(cm_tb.u_adc.first_edge[2 * k + 1]
+                                                         - cm_tb.u_adc.first_edge[2 * k]), label);
     end
   endtask
