@@ -1309,6 +1309,7 @@ module cm_tb_test
   `include "cm_tb_test_hist.svh"
   `include "cm_tb_test_msr.svh"
   `include "cm_tb_test_tof.svh"
+  `include "cm_tb_test_tof_random.svh"
 
   // ==========================================================================
   // Selection
@@ -1378,6 +1379,7 @@ module cm_tb_test
     TEST_TOF_SATURATION,
     TEST_TOF_RESET,
     TEST_TOF_AGES,
+    TEST_TOF_RANDOM,
     TEST_NONE
   } test_e;
 
@@ -1450,6 +1452,7 @@ module cm_tb_test
       "tof_saturation":           return TEST_TOF_SATURATION;
       "tof_reset":                return TEST_TOF_RESET;
       "tof_ages":                 return TEST_TOF_AGES;
+      "tof_random":               return TEST_TOF_RANDOM;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1835,6 +1838,17 @@ module cm_tb_test
   initial begin : p_tof_ages
     wait (run_test == TEST_TOF_AGES);
     tof_ages();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_tof_random
+    int rounds;
+    int edges;
+    wait (run_test == TEST_TOF_RANDOM);
+    if (!$value$plusargs("tof_rounds=%d", rounds)) rounds = 8;
+    if (!$value$plusargs("tof_edges=%d", edges)) edges = 24000;
+    cm_tb.cycle_budget = 300000 + 2 * longint'(rounds) * (longint'(edges) + 20000);
+    tof_random();
     run_done = 1'b1;
   end
 
