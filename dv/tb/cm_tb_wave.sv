@@ -36,6 +36,10 @@ module cm_tb_wave
   int unsigned read_ptr;
   entry_t      entries[$];
 
+  // Every entry read from the ring since begin_run, kept while keep is set
+  bit          keep;
+  entry_t      kept[$];
+
   // Results of the last check
   int unsigned model_entries;
   int unsigned matched;
@@ -120,6 +124,7 @@ module cm_tb_wave
     cm_tb.u_apb.write(REG_FAB_DROP_WAVE, 0);
     cm_tb.u_apb.write(RING_WAVE + RING_DROPS, 0);
     entries.delete();
+    kept.delete();
   endtask
 
   task automatic consume_body();
@@ -165,6 +170,7 @@ module cm_tb_wave
       end
       for (int word = entry.count; word < WORDS_MAX; word++) entry.word[word] = '0;
       entries.push_back(entry);
+      if (keep) kept.push_back(entry);
       read_ptr = (read_ptr + bytes) % size;
       used -= bytes;
     end
