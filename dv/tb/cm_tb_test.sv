@@ -1309,6 +1309,9 @@ module cm_tb_test
   `include "cm_tb_test_hist.svh"
   `include "cm_tb_test_msr.svh"
   `include "cm_tb_test_tof.svh"
+`ifndef GATE_LEVEL
+  `include "cm_tb_test_header.svh"
+`endif
 
   // ==========================================================================
   // Selection
@@ -1377,6 +1380,7 @@ module cm_tb_test
     TEST_TOF_REGISTERS,
     TEST_TOF_SATURATION,
     TEST_TOF_RESET,
+    TEST_REGISTER_HEADER,
     TEST_NONE
   } test_e;
 
@@ -1448,6 +1452,7 @@ module cm_tb_test
       "tof_registers":            return TEST_TOF_REGISTERS;
       "tof_saturation":           return TEST_TOF_SATURATION;
       "tof_reset":                return TEST_TOF_RESET;
+      "register_header":          return TEST_REGISTER_HEADER;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1827,6 +1832,18 @@ module cm_tb_test
   initial begin : p_tof_reset
     wait (run_test == TEST_TOF_RESET);
     tof_reset();
+    run_done = 1'b1;
+  end
+
+  // The gate-level file list does not compile the header's C file, so the
+  // header test is left out of that build
+  initial begin : p_register_header
+    wait (run_test == TEST_REGISTER_HEADER);
+`ifndef GATE_LEVEL
+    register_header();
+`else
+    tb_error("register_header needs the header's C file, which the gate-level build leaves out");
+`endif
     run_done = 1'b1;
   end
 
