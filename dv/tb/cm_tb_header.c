@@ -2,9 +2,10 @@
  * cm_tb_header.c : register header values for the header test
  * ============================================================================ */
 
-/* Every warning is an error in this file, so that the header must build
- * cleanly in the strictest setting software is likely to use. The pragmas
- * hold whatever flags the simulator compiles the file with. */
+/* Compiler warnings are errors in this file whatever flags the simulator
+ * gives, so a header that software cannot build cleanly fails the test's
+ * build. The pragmas do not reach the preprocessor's pedantic warnings,
+ * which the script test register_header_build makes errors. */
 #pragma GCC diagnostic error "-Wall"
 #pragma GCC diagnostic error "-Wextra"
 #pragma GCC diagnostic error "-Wpedantic"
