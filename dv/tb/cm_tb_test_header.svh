@@ -1603,17 +1603,6 @@
   int          header_base_score;
   int          header_score_threshold[2];
 
-  function automatic int header_threshold_for(int feature);
-    case (feature)
-      0:       return prng_range(prng, 1000, 30000);
-      1, 6:    return prng_range(prng, 3000, 60000);
-      2, 3:    return prng_range(prng, 200, 15000);
-      4:       return prng_range(prng, 300, 5000);
-      5:       return prng_range(prng, 0, 4);
-      default: return prng_range(prng, 0, 2);
-    endcase
-  endfunction
-
   function automatic int unsigned header_node_word(int node);
     int unsigned word;
     int unsigned threshold;
@@ -1631,13 +1620,20 @@
   endfunction
 
   task automatic header_load_tree();
+    // Levels 0 to 2 split the pulse heights into eight bands of the peak,
+    // and levels 3 to 5 compare tail to long near the ratios that part
+    // neutrons from gammas (about 0.17 for tail1 and 0.11 for tail2), so
+    // that the pulses spread over many paths and a field at the wrong bits
+    // changes their scores
     for (int node = 0; node < 63; node++) begin
-      header_ratio[node]     = prng_range(prng, 0, 3) == 0;
-      header_feature_i[node] = prng_range(prng, 0, 7);
-      header_feature_j[node] = prng_range(prng, 0, 7);
-      header_shift_k[node]   = prng_range(prng, 0, 15);
-      header_constant[node]  = prng_range(prng, 0, 4095);
-      header_node_th[node]   = header_threshold_for(header_feature_i[node]);
+      int peaks[7] = '{2500, 1200, 3800, 800, 1800, 3200, 4600};
+      header_ratio[node]     = node >= 7;
+      header_feature_i[node] = node >= 7 ? prng_range(prng, 2, 3) : 4;
+      header_feature_j[node] = prng_range(prng, 0, 1) == 0 ? 1 : 6;
+      header_shift_k[node]   = prng_range(prng, 10, 12);
+      header_constant[node]  = header_feature_i[node] == 2 ? prng_range(prng, 12, 22) : prng_range(prng, 8, 14);
+      header_constant[node]  = header_constant[node] * (1 << header_shift_k[node]) / 100;
+      header_node_th[node]   = node < 7 ? peaks[node] + prng_range(prng, -100, 100) : 0;
       cm_tb.u_apb.write(hdr_apply32("CM_MODEL_NODE", 0, node), header_node_word(node));
     end
     for (int pair = 0; pair < 32; pair++) begin
@@ -1739,8 +1735,8 @@
     captured = 0;
     cm_tb.u_apb.read_ok(hdr32("CM_HIST_SCORE"), score_reg);
     cm_tb.u_apb.read_ok(hdr32("CM_HIST_ENERGY"), energy_reg);
-    if (cm_tb.u_ring.kept.size() < 12) begin
-      tb_error($sformatf("register_header: %0d event records for 16 pulses", cm_tb.u_ring.kept.size()));
+    if (cm_tb.u_ring.kept.size() < 20) begin
+      tb_error($sformatf("register_header: %0d event records for 24 pulses", cm_tb.u_ring.kept.size()));
     end
     foreach (cm_tb.u_ring.kept[index]) begin
       logic [EVENT_WORDS-1:0][AXI_DATA_W-1:0] entry;
@@ -1806,7 +1802,7 @@
     end
     tb_note($sformatf("register_header: %0d event records, %0d distinct scores from the tree", cm_tb.u_ring.kept.size(),
                       paths.size()));
-    if (paths.size() < 2) tb_error("register_header: every pulse took one path of the tree");
+    if (paths.size() < 8) tb_error($sformatf("register_header: the pulses took only %0d paths of the tree", paths.size()));
 
     // Waveform entries of channel 0
     if (cm_tb.u_wave.kept.size() != captured) begin
@@ -1866,7 +1862,7 @@
     host_start(6000);
     wave_host_start(6000);
     samples(80);
-    for (int index = 0; index < 16; index++) begin
+    for (int index = 0; index < 24; index++) begin
       fire(index % 2, 1.0, amplitude(300, 6000), coin());
       samples(prng_range(prng, 150, 260));
     end
