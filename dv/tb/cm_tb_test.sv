@@ -1310,6 +1310,9 @@ module cm_tb_test
   `include "cm_tb_test_msr.svh"
   `include "cm_tb_test_tof.svh"
   `include "cm_tb_test_tof_random.svh"
+`ifndef GATE_LEVEL
+  `include "cm_tb_test_header.svh"
+`endif
 
   // ==========================================================================
   // Selection
@@ -1380,6 +1383,7 @@ module cm_tb_test
     TEST_TOF_RESET,
     TEST_TOF_AGES,
     TEST_TOF_RANDOM,
+    TEST_REGISTER_HEADER,
     TEST_NONE
   } test_e;
 
@@ -1453,6 +1457,7 @@ module cm_tb_test
       "tof_reset":                return TEST_TOF_RESET;
       "tof_ages":                 return TEST_TOF_AGES;
       "tof_random":               return TEST_TOF_RANDOM;
+      "register_header":          return TEST_REGISTER_HEADER;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1849,6 +1854,18 @@ module cm_tb_test
     if (!$value$plusargs("tof_edges=%d", edges)) edges = 24000;
     cm_tb.cycle_budget = 300000 + 2 * longint'(rounds) * (longint'(edges) + 20000);
     tof_random();
+    run_done = 1'b1;
+  end
+
+  // The gate-level file list does not compile the header's C file, so the
+  // header test is left out of that build
+  initial begin : p_register_header
+    wait (run_test == TEST_REGISTER_HEADER);
+`ifndef GATE_LEVEL
+    register_header();
+`else
+    tb_error("register_header needs the header's C file, which the gate-level build leaves out");
+`endif
     run_done = 1'b1;
   end
 
