@@ -280,6 +280,29 @@ module cm_regs_checker
   assert_tof_run_start :
   assert property (tof_command.run_start == $rose(run));
 
+  // A clear that the write's completion edge x gives is seen by the unit at
+  // x + 1 and no other edge. Status reads and refusals take the state at one
+  // edge of their transfer, so they cannot tell a clear that acts an edge
+  // early, and only this check holds the sweep to x + 1 to x + 136.
+  localparam logic [APB_ADDR_W-1:0] TOF_CTRL = APB_ADDR_W'('h0300);
+
+  logic tof_clear_written;
+  logic tof_clear_written_q;
+
+  assign tof_clear_written = psel_i && penable_i && pready_o && pwrite_i && !pslverr_o &&
+                             paddr_i == TOF_CTRL && pstrb_i[0] && pwdata_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tof_clear_written_q <= 1'b0;
+    end else begin
+      tof_clear_written_q <= tof_clear_written;
+    end
+  end
+
+  assert_tof_clear_edge :
+  assert property (tof_command.clear == tof_clear_written_q);
+
   // Both window ends within reach and the two channels apart, in every slot
   for (genvar s = 0; s < TOF_SLOTS; s++) begin : g_tof_slot
     int window_start;
