@@ -211,19 +211,21 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Analyzer results against the reference model at 16 x 1 Mcps Poisson with correlated bursts, trained model at T = 32, P = 0, G = 32, D = 2,048, neutron strobes | every bin and total equal to the model's after each run | two correlated runs of 320,000 edges and a Poisson-only run of 320,000, all 133 results of each equal to the model's and to the testbench's own count from the strobes; 16,900 records matched; engine utilization 55.08% | `make test`, msr_sustained |
 | Reals per trigger (RA_SUM - A_SUM) / S, correlated against Poisson only, same settings | at least five standard deviations above | correlated S 5,636, RA_SUM 2,428, A_SUM 1,533, 0.1588 per trigger; Poisson only S 1,984, RA_SUM 330, A_SUM 417, -0.0439; excess 0.2027, 11.4 sigma, each sigma sqrt(RA_SUM + A_SUM) / S | `make test`, msr_sustained (Verilator) |
 | Analyzer gates and runs at their edges: P = 0 with same-edge events, G = 1, D = P + G, the largest D + G, sixteen channels on one edge, the 63-or-more bins, the count time's last edge, host stops, two runs and a clear, a bank swap in mid-run | every result equal to the model's | 0 results different in every run, 1,062 strobes checked | `make test`, msr_edges |
-| Analyzer registers | every refusal of the Interface Specification, section 18.5, with PSLVERR, CFG_ERROR and the state read back unchanged; reset values; reads while running within the bounds of section 18.4 | every refusal seen while CLEARING, FILLING, COUNTING and DRAINING, the snapshot of a high word, MSR_DONE in IRQ_STATUS at u + 49 and on irq_o | `make test`, msr_registers |
+| Analyzer registers | every refusal of the Interface Specification, section 18.5, with PSLVERR, CFG_ERROR and the state read back unchanged; reset values; writes whose transfers meet the end of a sweep or a drain, followed by the model either way; reads while running within the bounds of section 18.4 | every refusal seen while CLEARING, FILLING, COUNTING and DRAINING, 30 writes meeting the end of BUSY (10 accepted, 20 refused), the snapshot of a high word, MSR_DONE in IRQ_STATUS at u + 49 and on irq_o | `make test`, msr_registers |
 | Analyzer bins and totals across saturation, preset near 2^48 in the RAM models, the totals' register and the reference model | 2^48 - 1 held, SATURATED set, zero after a clear | the preset bins and all four totals read 2^48 - 1 after hits across full, SATURATED set, every result 0 after the clear and equal to the model's after a new run | `make test`, msr_saturation |
 | Analyzer after a reset under traffic, from a random start state | every result equal to the model's, START refused in the reset sweep | equal, and in the reset sweep MSR_STATUS 0x3, START and an MSR_GATE write refused with CFG_ERROR, a bin and a total read 0 | `make test`, msr_reset |
 | cm_msr unit against the model: every density up to 16 events on every edge, P, G and D over their ranges and at their limits, one bin and alternating bins, the first edges of a run at each tap's smallest lag, commands at each cycle after a sweep and a drain, stops, accumulation, saturation, resets in every state | every status edge and every result equal to the model's | 18 of 18 pass (nine tests in both simulators) | `make test`, msr_unit_* |
 | Correlated-source mode of the pulse generator | burst statistics within 4 standard errors, bursts on distinct channels, Poisson streams unchanged with the mode off | pass (about 60,000 bursts a run, mean detected multiplicity 1.128 against 1.127 at efficiency 0.3) | `make test`, pulsegen_check |
-| Time-of-flight bins at 16 x 1 Mcps, trained model at T = 32, flight pairs on slots 0 to 3 (gamma then neutron at 24 and -6 cycles, neutron then neutron at 11 and 60 cycles), Poisson only on slots 4 to 7 | every bin equal to the model's and to the testbench's own pairing of the event ring's records; each peak's centroid within 0.5 cycle of the flight time | 600 us: all 1,024 bins of the eight slots equal to both, 4,881 ring records and no ring drop; centroids +0.15, +0.02, +0.12 and +0.01 cycle from the flight times, widths 4.2, 4.8, 3.7 and 4.7 units rms; engine utilization 48.5% | `make test`, tof_sustained (Verilator; the second simulator runs 200 us, centroids within 0.19 cycle) |
+| Time-of-flight bins at 16 x 1 Mcps, trained model at T = 32, flight pairs on slots 0 to 3 (gamma then neutron at 24 and -6 cycles, neutron then neutron at 11 and 60 cycles), Poisson only on slots 4 to 7 | every bin equal to the model's and to the testbench's own pairing of the event ring's records; each peak's centroid within 0.5 cycle of the flight time, with the one edge between channels of opposite sampling phase added | 600 us: all 1,024 bins of the eight slots equal to both, 4,881 ring records and no ring drop; centroids +0.15, +0.02, +0.12 and +0.01 cycle from the flight times, widths 4.2, 4.8, 3.7 and 4.7 units rms; engine utilization 48.5% | `make test`, tof_sustained (Verilator; the second simulator runs 200 us, centroids within 0.19 cycle) |
 | Time-of-flight edges: same-edge pairs, every window end and bin edge at w = 0 and 7, T0 of both signs, the exactly-once bound (E = 777 units, pairs at T = +-776), class masks, a disabled slot, ENABLE's edges, pairing across two runs with L changed, a sync load and a bank swap in mid-run | every bin equal to the model's | equal in both simulators, and the pair across the two runs (972 edges apart) not counted | `make test`, tof_edges |
 | Fine fields taken with the strobes, T = 1, L = 159, all sixteen channels releasing on the same edges | every field equal to the model's | 1,152 fields compared, 490 of them back to back on one channel with a different field, 72 edges with sixteen strobes, and the bins equal to the model's | `make test`, tof_release_burst |
 | Time-of-flight registers | every refusal of the Interface Specification, section 19.5, with PSLVERR, CFG_ERROR and the state read back unchanged, at each edge of the drain and the sweep; reset values; reads while pairing within the bounds of section 19.4 | 222 writes refused and 449 accepted as the model says, 14 meeting a change of state and either way as allowed, 290 bin reads while pairing, every state seen in TOF_STATUS | `make test`, tof_registers |
 | Time-of-flight bins across saturation, preset near 2^32 in the RAM model and the reference model | 2^32 - 1 held, SATURATED set within 8 edges, zero after a clear | bins read 0xFFFFFFFF, SATURATED clear at exactly 2^32 - 1 and set 8 edges after the passing pair, every bin 0 after the clear | `make test`, tof_saturation |
 | Time of flight after a reset under traffic, from a random start state | every bin equal to the model's, ENABLE refused in the reset sweep | equal in both simulators | `make test`, tof_reset |
 | cm_tof unit against the model: every density up to sixteen channels on one edge, windows at both reach limits and every width, pairs at the exactly-once bound just inside and one unit beyond, events at and around the drop age (2,110 to 2,114 edges), at 4,096 and past 8,192 edges, commands and writes at each edge of the drain and the sweeps, run starts, saturation, resets in every state, reads while pairs update the same bins | every status edge and every bin equal to the model's | 20 of 20 pass (ten tests in both simulators); reads answered within 6 edges at the block's highest strobe rate | `make test`, tof_unit_* |
+| Time of flight with random slots and traffic: slots rewritten between eight pairing periods (channels, class masks, T0 over the reach, w of 0 to 7, enables), flight pairs on a random pairing of the channels at random flight times beside Poisson pulses, ENABLE on and off under traffic, clears, run restarts with a new L and sync loads | every bin equal to the model's and to the testbench's own pairing after each period, every fine field equal to 16 o + q of its ring record, the mean of T less the generator's flight time within 4 units for each phase relation of the two channels | seed 87: 0 bins different in 8 periods, 1,310 of 1,310 fine fields equal to their records, 356 flight pairs at +0.29, +0.19 and +0.32 units, none beyond 32 units | `make test`, tof_random (Verilator; the second simulator runs three periods of 12,000 edges, 86 pairs at +0.19, -0.68 and +0.52 units) |
 | Flight-time mode of the pulse generator | pair count, mean flight time and spread within stated standard errors, the kinds as set, Poisson streams unchanged with the mode off | pass | `make test`, pulsegen_check |
+| Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 395 macros, 486 comparisons and 10,301 port checks, 0 faults; 391 macros used at the ports, 4 compared only, each with its reason; 492 writable fields written through the header's masks; the header builds with every warning an error as C99 and C11 | `make test`, register_header, register_header_build |
 | Tests | all pass | 237 in the list: 236 passed and model_selftest failed in the run of `.ci/run` below, on one check of its own that still expected the saturation flag of the time of flight to be unknown for 32 edges after the specification had set the bound at 8; with the check corrected, model_selftest passes (1,466 checks) | `make ci` (inside coverage), `make test TESTS=model_selftest` |
 | RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_tof, cm_tof_slot, cm_bin_array, cm_rel, cm_regs_tof and cm_regs_global 100% and 100% | `make ci` (coverage) |
 | Test plan cover points | every point | 221 of 223 hit (the time-of-flight points are not yet in the list, known issue), among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
@@ -365,6 +367,16 @@ corruption or hang.
   them against the model, but no cover point records that they do.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
+- The reference model judges a write of the analyzer or the time of flight,
+  and a status read, over every edge of its transfer, so a transfer that
+  meets a change of state may go either way. Bank page and ARM writes are
+  still judged at their completion edge only, and tof_registers asks for a
+  TOF_STATUS value that some edge of the transfer shows exactly, with no
+  allowance for the 8-edge lag of SATURATED.
+- The RTL files are split at about 600 lines of logic, but several
+  testbench and model files are not (among them dv/unit/tof/tb_cm_tof.sv,
+  dv/model/cm_model.c, dv/tb/cm_tb_test_tof.svh and
+  dv/tb/cm_tb_test_header.svh, each over 2,000 lines).
 - A decision whose release lies exactly R (3) or 4,095 edges after the edge
   at which the release stage takes it is at the late boundary of the
   Interface Specification, section 9.2, which gives that edge t_d by formula
