@@ -22,7 +22,7 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-COPIED = ("rtl", "dv", "tools", "Makefile")
+COPIED = ("rtl", "dv", "sw", "tools", "Makefile")
 COLUMNS = ("id", "unit", "kind", "file", "line", "old", "new", "test", "result")
 SETTLED = ("waived", "equivalent")
 BUILD_JOBS = 2
@@ -214,6 +214,8 @@ def main():
         VERILATOR.append(f"VERILATOR={options.verilator}")
     if options.only:
         rows_run = [row for row in rows if row["id"] in options.only.split()]
+        if not rows_run:
+            sys.exit(f"no mutant of the table is named by --only {options.only!r}")
     else:
         rows_run = rows
     build = Path(options.build).resolve()
