@@ -91,15 +91,21 @@ CI_NICE ?= 10
 ci: lint elab
 	$(MAKE) --no-print-directory -j3 --output-sync=target ci-coverage ci-formal ci-mutants
 
+# Each branch gets a job server of its own. Sharing the three slots of the
+# make above, the proof engines held them for their whole run, and the model
+# builds of coverage were left one or two compile jobs and ran into their
+# time-out.
+CI_BRANCH = MAKEFLAGS= $(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(TEST_JOBS)
+
 .PHONY: ci-coverage ci-formal ci-mutants
 ci-coverage:
-	$(MAKE) --no-print-directory coverage COVER_RUN=all
+	$(CI_BRANCH) coverage COVER_RUN=all
 
 ci-formal:
-	nice -n $(CI_NICE) $(MAKE) --no-print-directory formal
+	nice -n $(CI_NICE) env $(CI_BRANCH) formal
 
 ci-mutants:
-	nice -n $(CI_NICE) $(MAKE) --no-print-directory mutants
+	nice -n $(CI_NICE) env $(CI_BRANCH) mutants
 
 lint: lint-sim lint-syn
 
