@@ -1311,7 +1311,9 @@ module cm_tb_test
   `include "cm_tb_test_tof.svh"
   `include "cm_tb_test_tof_random.svh"
 `ifndef GATE_LEVEL
+`ifndef VERILATOR
   `include "cm_tb_test_header.svh"
+`endif
 `endif
 
   // ==========================================================================
@@ -1858,13 +1860,18 @@ module cm_tb_test
   end
 
   // The gate-level file list does not compile the header's C file, so the
-  // header test is left out of that build
+  // header test is left out of that build. Verilator makes each step of the
+  // test one C++ function of some 30,000 lines, whose compile alone took
+  // longer than the model build time-out, so the test runs in the second
+  // simulator only.
   initial begin : p_register_header
     wait (run_test == TEST_REGISTER_HEADER);
-`ifndef GATE_LEVEL
-    register_header();
-`else
+`ifdef GATE_LEVEL
     tb_error("register_header needs the header's C file, which the gate-level build leaves out");
+`elsif VERILATOR
+    tb_error("register_header runs in the second simulator only");
+`else
+    register_header();
 `endif
     run_done = 1'b1;
   end
