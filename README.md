@@ -140,7 +140,7 @@ idle.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (32.7 minutes on an 8-core machine, see the
+command with one job per core (32.2 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -225,15 +225,15 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_tof unit against the model: every density up to sixteen channels on one edge, windows at both reach limits and every width, pairs at the exactly-once bound just inside and one unit beyond, events at and around the drop age (2,110 to 2,114 edges), at 4,096 and past 8,192 edges, commands and writes at each edge of the drain and the sweeps, run starts, saturation, resets in every state, reads while pairs update the same bins | every status edge and every bin equal to the model's | 20 of 20 pass (ten tests in both simulators); reads answered within 6 edges at the block's highest strobe rate | `make test`, tof_unit_* |
 | Time of flight with random slots and traffic: slots rewritten between eight pairing periods (channels, class masks, T0 over the reach, w of 0 to 7, enables), flight pairs on a random pairing of the channels at random flight times beside Poisson pulses, ENABLE on and off under traffic, clears, run restarts with a new L and sync loads | every bin equal to the model's and to the testbench's own pairing after each period, every fine field equal to 16 o + q of its ring record, the mean of T less the generator's flight time within 4 units for each phase relation of the two channels | seed 87: 0 bins different in 8 periods, 1,310 of 1,310 fine fields equal to their records, 356 flight pairs at +0.29, +0.19 and +0.32 units, none beyond 32 units | `make test`, tof_random (Verilator; the second simulator runs three periods of 12,000 edges, 86 pairs at +0.19, -0.68 and +0.52 units) |
 | Flight-time mode of the pulse generator | pair count, mean flight time and spread within stated standard errors, the kinds as set, Poisson streams unchanged with the mode off | pass | `make test`, pulsegen_check |
-| Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 395 macros, 486 comparisons and 10,301 port checks, 0 faults; 391 macros used at the ports, 4 compared only, each with its reason; 492 writable fields written through the header's masks; the header builds with every warning an error as C99 and C11 | `make test`, register_header, register_header_build |
-| Tests | all pass | 237 in the list: 236 passed and model_selftest failed in the run of `.ci/run` below, on one check of its own that still expected the saturation flag of the time of flight to be unknown for 32 edges after the specification had set the bound at 8; with the check corrected, model_selftest passes (1,466 checks) | `make ci` (inside coverage), `make test TESTS=model_selftest` |
+| Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 395 macros, 486 comparisons and 10,301 port checks, 0 faults; 391 macros used at the ports, 4 compared only, each with its reason; 492 writable fields written through the header's masks; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
+| Tests | all pass | 243 in the list, all passed in the run of `.ci/run` below; model_selftest checks the model with 1,547 checks | `make ci` (inside coverage) |
 | RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_tof, cm_tof_slot, cm_bin_array, cm_rel, cm_regs_tof and cm_regs_global 100% and 100% | `make ci` (coverage) |
-| Test plan cover points | every point | 221 of 223 hit (the time-of-flight points are not yet in the list, known issue), among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop and each of the four taps starting in each of the seven frame slots; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
+| Test plan cover points | every point | 249 of 251 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
 | Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
 | Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 844 s, run beside coverage at a lower priority with a budget of 1,500 s a task: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 57 in the table, every one run on this tree against its second-simulator test: 54 killed, M20 and M54 shown equivalent and M16 waived; M51 to M57 from the time-of-flight unit, the fine store of cm_rel and cm_regs_tof (four control, three data), six killed and M54 shown equivalent by a proof | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset ran 1,962 s (32.7 minutes) on 8 cores, on the tree before its last commit (the corrected model_selftest check and the documents): lint and elab, coverage with all 237 tests, 236 passing (classification started last and set the length), the proofs (1,500 s, set by the known msr task) and the 57 planted faults (338 s) beside it at a lower priority. It failed only on model_selftest (see Tests). A full run of `.ci/run` on the final tree was not made. Two earlier runs failed on proofs past the former 900 s budget while other runs loaded the machine | `.ci/run` |
+| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 145 s, 642 s and 746 s beside coverage in make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 57 in the table, every one run on this tree against its second-simulator test (488 s): 54 killed, M20 and M54 shown equivalent and M16 waived; M51 to M57 from the time-of-flight unit, the fine store of cm_rel and cm_regs_tof (four control, three data), six killed and M54 shown equivalent by a proof | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,930 s (32.2 minutes) on 8 cores: lint and elab, coverage with all 243 tests (classification started last and set the length), the proofs (16 tasks in 1,500 s, 15 passed and msr known not to close, rel_fine proved in 145 s) and the 57 planted faults beside it at a lower priority, each branch with a job server of its own. A run one commit earlier, which still built register_header in Verilator, passed in 2,880 s (48.0 minutes), its top-level model build alone taking 1,577 s | `.ci/run` |
 
 ## Known issues
 
@@ -303,8 +303,8 @@ corruption or hang.
   counted as unhit lines by Verilator's coverage although the tests exercise
   them.
 - The longest run of make ci is classification (50,000 records) in the
-  coverage build, which takes some ten minutes after the build of the
-  top-level model and sets the length of the whole run.
+  coverage build, 897 s after the 999 s build of the top-level model in the
+  last run, and it sets the length of the whole run.
 - The analyzer's window counts are proved unbounded at four fixed settings
   of P, G and D only (NUM_CHAN = 4, a history of 8 words). With the three
   free, the proof did not close in two attempts (pdr timed out at 900 s, and
@@ -349,9 +349,9 @@ corruption or hang.
   323 of 88,261 after 8 minutes). The fine-field checks of the gate-level
   tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
   module of its own, as make synth does.
-- The last run of .ci/run took 32.7 minutes, past the half-hour aim, and it
-  ran on the tree before the corrected model_selftest check, where that test
-  failed. No full run of .ci/run was made on the final tree.
+- The last run of .ci/run took 32.2 minutes on 8 cores, past the half-hour
+  aim. Its length is set by the coverage build of the top-level model and
+  classification (50,000 records), which run one after the other.
 - The fine-field proof of the release stage runs at four channels, queues
   of four and leads of at most 20 edges, with the spacing of 5 edges from
   the dead time assumed. Longer leads are argued, not proved (a proof with
@@ -359,12 +359,6 @@ corruption or hang.
   reset in mid-run and the RAM macro are outside it. At full size the
   concurrent SVA of cm_rel_fine_checker checks the same property in every
   top-level test.
-- The test plan's cover points of the time of flight (a same-edge pair, each
-  window end, the exactly-once bound, the drop age, sixteen refills pending,
-  a saturated bin, each refusal while busy and ENABLE's edges) are not yet in
-  the cover point list, so coverage reports none of them. The unit bench and
-  the top-level tests are written to reach each of these cases and check
-  them against the model, but no cover point records that they do.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
 - The reference model judges a write of the analyzer or the time of flight,
@@ -377,6 +371,9 @@ corruption or hang.
   testbench and model files are not (among them dv/unit/tof/tb_cm_tof.sv,
   dv/model/cm_model.c, dv/tb/cm_tb_test_tof.svh and
   dv/tb/cm_tb_test_header.svh, each over 2,000 lines).
+- register_header runs in the second simulator only. Verilator builds each
+  of its steps as one C++ function of some 30,000 lines, and with it the
+  top-level model build took 1,577 s of the 1,800 s allowed in make ci.
 - A decision whose release lies exactly R (3) or 4,095 edges after the edge
   at which the release stage takes it is at the late boundary of the
   Interface Specification, section 9.2, which gives that edge t_d by formula
