@@ -16,9 +16,10 @@ boosted-tree model of up to 64 complete trees of depth 6, and drives one
 decision strobe per pulse exactly L cycles after the pulse's trigger sample.
 Decision records can be written to an event ring in system memory over AXI4
 and binned into an on-chip score-versus-energy histogram. An on-chip
-multiplicity analyzer counts coincidences among the strobes, and a
+multiplicity analyzer counts coincidences among the strobes, a
 time-of-flight unit histograms the time between the pulses of eight
-programmable channel pairs.
+programmable channel pairs, and a gain tracking loop holds each channel's
+energy calibration on the Compton edge of its gamma spectrum.
 
 The block runs on one clock, clk_i, at 533.33 MHz. The datapath, the APB4
 slave and the AXI4 master share it. Each channel delivers a sample every
@@ -397,8 +398,9 @@ range [-2^20, 2^20 - 1]. SUM_SHIFT is an arithmetic right shift (floor).
      - m90 - m10 (section 6.1)
    * - 6
      - energy
-     - sat21(floor(long x GAIN / 2^ENERGY_SHIFT) + ENERGY_OFFSET), long being
-       feature 1, GAIN unsigned 16-bit, ENERGY_OFFSET signed 16-bit
+     - sat21(floor(long x G / 2^ENERGY_SHIFT) + ENERGY_OFFSET), long being
+       feature 1, G the channel's live gain (section 20.2), unsigned 16-bit,
+       ENERGY_OFFSET signed 16-bit
    * - 7
      - flags
      - bit 0 saturated (a saturated sample in the long gate), bit 1 pile-up
@@ -1060,6 +1062,8 @@ The map is divided as follows.
      - global registers
    * - 0x0100 to 0x017F
      - event ring (0x0100) and waveform ring (0x0140)
+   * - 0x0180 to 0x01FF
+     - gain tracking registers (section 20.5)
    * - 0x0200 to 0x021B
      - multiplicity analyzer registers (section 18.5)
    * - 0x0300 to 0x035F
@@ -1106,7 +1110,7 @@ The global registers are listed below.
    * - 0x004
      - VERSION
      - RO
-     - 0x00050000
+     - 0x00060000
      - version
    * - 0x008
      - CTRL
@@ -1512,6 +1516,10 @@ at most two cycles.
    * - 14
      - MSR_DONE
      - an analyzer run ends and MSR_STATUS.DONE sets (section 18.2)
+   * - 15
+     - GAIN_LIMIT
+     - a step of the gain tracking loop is cut short or stopped by a bound
+       (section 20.1)
 
 15 Idle
 =======
@@ -1521,14 +1529,15 @@ pulse between its trigger and its record in any front end, holding slot or the
 engine, no entry in a release queue, no record or capture request in a sink
 queue, no capture being read or staged, no entry queued or outstanding on an
 enabled ring that is not stopped, no ring DRAINING (so no burst waits for
-its AW, W or B handshake), and no histogram sweep running. Every write that
-changes timing (LATENCY, TREE_MAX, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
-CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY and CH_ENERGY_OFFSET) is accepted
-only while IDLE is set. The model page of a bank (section 17.1) is written
+its AW, W or B handshake), no histogram sweep running and no decision in the
+gain tracking loop's pipeline. Every write that changes timing or
+classification (LATENCY, TREE_MAX, CH_CTRL, CH_SAT, CH_TRIGGER, CH_PILEUP,
+CH_DEAD_TIME, CH_GATE0, CH_GATE1, CH_ENERGY, CH_ENERGY_OFFSET and the loop
+settings of section 20.3) is accepted only while IDLE is set. The model page of a bank (section 17.1) is written
 while IDLE is set, or while the bank is STANDBY and no swap is armed
 (section 17.6). Ring read pointers, watermarks and enables, CH_SINKS, the
 histogram controls, BANK_SEL, SWAP_CTRL, the interrupt registers, the sync
-value and the counters are writable at any time, and SWAP_LO and SWAP_HI
+value, GAIN_LIMIT and the counters are writable at any time, and SWAP_LO and SWAP_HI
 whenever no swap is armed. The multiplicity analyzer and the time-of-flight
 unit have rules of their own (sections 18.5 and 19.5), and their states have
 no effect on STATUS.IDLE.
@@ -2286,3 +2295,256 @@ A measurement is made in these steps.
 4. Write TOF_CTRL.ENABLE = 1, start the run and let it go on for the
    measurement time.
 5. Write TOF_CTRL.ENABLE = 0, wait until BUSY reads 0 and read the bins.
+
+20 Gain tracking
+================
+
+The gain tracking loop holds the energy calibration of each channel steady
+while the gain of its SiPM drifts with temperature and bias. Organic
+scintillators show no photopeak, so the reference is the Compton edge of the
+gamma spectrum, and the block's own gamma decisions select the pulses. Each
+tracked channel has a live gain G, which takes the place of CH_ENERGY.GAIN in
+the energy feature (section 6), and a signed accumulator A. Both are kept
+for every channel, and tracking is enabled per channel.
+
+20.1 The loop
+-------------
+
+A decision counts for the loop when its decision class is gamma (code 0,
+after the rule order and the class map of section 8.1, so a saturated or
+pile-up pulse never counts) and the bit of its channel is set in
+GAIN_CTRL.ENABLE. With E the energy of the decision's record (feature 6),
+E_c the edge energy (GAIN_EDGE), H the half width (GAIN_HALF), a and b the
+low and high weights (GAIN_WEIGHT), a counted decision forms
+
+    s = A + a   when E_c - H <= E < E_c   (low window)
+    s = A - b   when E_c <= E < E_c + H   (high window)
+
+and a decision outside both windows changes nothing. With K the step
+threshold (GAIN_THRESHOLD), the new accumulator and the step are
+
+    s >= K:        A = s - K, up step
+    s <= -K:       A = s + K, down step
+    otherwise:     A = s, no step
+
+so A keeps the excess over K. Because K is at least max(a, b), A lies in
+(-K, K) after every decision and one decision takes at most one step.
+
+The bounds of G are L_G = max(G_0 - M, 0) and U_G = min(G_0 + M, 65,535),
+with G_0 the channel's CH_ENERGY.GAIN and M the limit (GAIN_STEP.LIMIT). With
+S the step size (GAIN_STEP.STEP), the steps move G as listed below. A step
+never passes a bound and never moves G away from [L_G, U_G], also when a
+lowered M has left G outside that range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 34 30
+
+   * - Step
+     - Condition
+     - New G
+     - Limit flag
+   * - up
+     - G < U_G
+     - min(G + S, U_G)
+     - set when G + S > U_G
+   * - up
+     - G >= U_G
+     - G
+     - set
+   * - down
+     - G > L_G
+     - max(G - S, L_G)
+     - set when G - S < L_G
+   * - down
+     - G <= L_G
+     - G
+     - set
+
+A step cut short or stopped by a bound sets the channel's bit in GAIN_LIMIT
+and raises the GAIN_LIMIT interrupt cause (section 14.6). The bit stays set
+until a one is written to it. A step that sets the bit at the edge of the
+clearing write leaves it set.
+
+The loop settles where the mean drift of A is zero, that is where the rates
+of counted gammas in the two windows satisfy r_high / r_low = a / b. The
+Compton edge is a falling edge, so the ratio falls as the edge moves down
+across the windows. A gain that is too low puts the edge below E_c, more
+gammas fall in the low window, A rises and G steps up, and a gain that is too
+high steps G down.
+
+20.2 Timing
+-----------
+
+The live gain in effect at edge x is the value of G after every decision
+with t_d + G_1 <= x, where t_d is the edge at which the decision is
+presented to the release stage (section 9.2) and
+
+    G_1 = 4
+
+Every pulse takes its gain once, at edge t_h - G_2, with t_h its holding edge
+(section 9.1) and
+
+    G_2 = 20
+
+so its energy is sat21(floor(long x G / 2^ENERGY_SHIFT) + ENERGY_OFFSET) with
+G the live gain of its channel in effect at edge t_h - G_2. Both t_d and t_h
+are fixed by the trigger edges and the configuration, so the gain of every
+pulse follows from the decisions before it. Decisions are presented at most
+one per edge, in any order of channels. Two decisions of one channel are
+presented at least two edges apart while one bank is used, and can be
+presented at adjacent edges across a bank swap (an old-bank pulse with
+T_b = 64 followed by the channel's next pulse on a new bank with T_b = 1).
+The loop takes every such sequence.
+
+A read of GAIN_LIVE whose transfer completes at edge x returns the G of every
+decision with t_d <= x - 5 and the A of every decision with t_d <= x - 4. A
+read of GAIN_LIMIT that completes at edge x shows the bits set by every
+decision with t_d <= x - 6. The cause of a decision's limit bit is set in
+IRQ_STATUS from the same edge as the bit.
+
+20.3 Settings and modes
+-----------------------
+
+Every loop setting (GAIN_CTRL, GAIN_EDGE, GAIN_HALF, GAIN_WEIGHT,
+GAIN_THRESHOLD and GAIN_STEP) is written only while STATUS.IDLE is set, as
+CH_ENERGY is. STATUS.IDLE counts a decision in the loop's pipeline as in
+flight (section 15), so an accepted write never meets an update. An accepted
+write that completes at edge x acts as follows, from edge x + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Write
+     - Effect on G and A
+   * - CH_ENERGY of channel c
+     - G of channel c is loaded with the new GAIN, and its A is set to 0
+   * - GAIN_CTRL
+     - A of every channel whose ENABLE bit goes from 0 to 1 is set to 0. A
+       channel whose bit goes to 0 keeps its G and A, so its gain is frozen
+   * - GAIN_EDGE, GAIN_HALF, GAIN_WEIGHT, GAIN_THRESHOLD
+     - A of every channel is set to 0
+   * - GAIN_STEP
+     - none
+
+An accumulator gathered against old windows or weights would step the gain
+the wrong way in the next run, which is why a change of E_c, H, a, b or K
+clears every A. G and A persist across runs, because a drift does not stop
+between them. A reset sets every G to 256, the reset value of
+CH_ENERGY.GAIN, every A to 0 and every GAIN_LIMIT bit to 0. A channel that is
+never tracked therefore always runs at its CH_ENERGY.GAIN.
+
+20.4 Choosing the settings
+--------------------------
+
+The settings are chosen from a reference gamma spectrum taken or computed
+at the wanted gain, that is with the Compton edge of the source's line at
+the wanted energy. E_c is set at the energy to be held, on the falling part
+of the edge, typically where the spectrum has fallen to half or two thirds
+of its value at the edge's maximum. H is set so that both windows lie on the
+edge's slope, typically 10% to 20% of E_c. The weights are the counts N_low
+and N_high of the reference spectrum in the two windows, scaled to integers
+of 1 to 255 with a / b = N_high / N_low. Each step integrates about K / a
+low-window gammas, so a larger K gives a smoother and slower gain. S sets
+the size of a step, and is chosen below the wanted gain resolution (for
+example 1 in 1,000 of G_0). M bounds the excursion from G_0 and so guards
+against a source change or a run without gammas in the windows.
+
+20.5 Registers
+--------------
+
+The gain tracking registers are listed below. GAIN_LIVE of channel c is at
+0x1C0 + 4 c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x180
+     - GAIN_CTRL
+     - idle
+     - 0
+     - 15:0 ENABLE, one bit per channel
+   * - 0x184
+     - GAIN_EDGE
+     - idle
+     - 0x00001000
+     - 20:0 E_c, signed
+   * - 0x188
+     - GAIN_HALF
+     - idle
+     - 0x00000400
+     - 20:0 H
+   * - 0x18C
+     - GAIN_WEIGHT
+     - idle
+     - 0x00000101
+     - 7:0 LOW, the weight a. 15:8 HIGH, the weight b.
+   * - 0x190
+     - GAIN_THRESHOLD
+     - idle
+     - 0x00000040
+     - 15:0 K
+   * - 0x194
+     - GAIN_STEP
+     - idle
+     - 0x00400001
+     - 15:0 STEP, the step size S. 31:16 LIMIT, the limit M.
+   * - 0x198
+     - GAIN_LIMIT
+     - W1C
+     - 0
+     - 15:0 limit flag of each channel
+   * - 0x1C0 + 4 c
+     - GAIN_LIVE
+     - RO
+     - 0x00000100
+     - 15:0 G, the live gain. 31:16 A, signed.
+
+Each write below returns PSLVERR, changes nothing and raises CFG_ERROR. The
+range checks use the value after the strobed bytes are merged and the current
+values of the other registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Write
+     - Refused when
+   * - any loop setting
+     - STATUS.IDLE is clear
+   * - GAIN_EDGE
+     - the new E_c - H is below -2^20, or the new E_c + H is above
+       2^20 - 1
+   * - GAIN_HALF
+     - the new H is 0, E_c - H is below -2^20, or E_c + H is above
+       2^20 - 1
+   * - GAIN_WEIGHT
+     - the new a or b is 0, or the larger of them is above K
+   * - GAIN_THRESHOLD
+     - the new K is below max(a, b) or above 32,767
+   * - GAIN_STEP
+     - the new S is 0
+
+Every M from 0 to 65,535 is in range. A write
+to GAIN_LIVE is refused as a write to a read-only register, without
+CFG_ERROR. GAIN_LIMIT is written at any time.
+
+20.6 Procedure
+--------------
+
+Tracking is set up in these steps, with STATUS.IDLE set.
+
+1. Write CH_ENERGY of each channel with its nominal gain G_0, which also
+   loads its G and clears its A.
+2. Write GAIN_EDGE, GAIN_HALF, GAIN_THRESHOLD, GAIN_WEIGHT and GAIN_STEP,
+   raising K before the weights where the new weights exceed the current K.
+3. Write GAIN_CTRL with the channels to track, and start the run.
+4. Read GAIN_LIVE at any time to follow the gains, and GAIN_LIMIT or the
+   GAIN_LIMIT cause to find a channel that has reached a bound.

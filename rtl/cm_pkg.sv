@@ -645,4 +645,52 @@ package cm_pkg;
     logic [TOF_VALUE_W-1:0] data;
   } tof_rdata_t;
 
+  // ==========================================================================
+  // Gain tracking: cm_regs to cm_gain, and the live gains to cm_feat
+  // ==========================================================================
+  // A lies in (-K, K) after every decision and K is at most 32,767, so a
+  // stored accumulator fits 16 bits. The sum before the K correction needs 17.
+  localparam int unsigned GAIN_VALUE_W = 16;
+  localparam int unsigned GAIN_ACCUM_W = 16;
+  localparam int unsigned GAIN_SUM_W = GAIN_ACCUM_W + 1;
+  localparam int unsigned GAIN_WEIGHT_W = 8;
+  localparam int unsigned GAIN_THRESHOLD_W = 16;
+  localparam int unsigned GAIN_THRESHOLD_MAX = 32767;
+
+  // Decision presented at t_d to the gain in effect from edge t_d + GAIN_UPDATE
+  localparam int unsigned GAIN_UPDATE = 4;
+
+  // Gain load of a pulse's energy multiplier, GAIN_LOAD edges before t_h
+  localparam int unsigned GAIN_LOAD = 20;
+
+  // Reset value of CH_ENERGY.GAIN, and so of every live gain
+  localparam logic [GAIN_VALUE_W-1:0] GAIN_RESET = GAIN_VALUE_W'(256);
+
+  // Reset values of the loop settings
+  localparam logic signed [FEATURE_W-1:0] GAIN_EDGE_RESET = FEATURE_W'(4096);
+  localparam logic [FEATURE_W-1:0] GAIN_HALF_RESET = FEATURE_W'(1024);
+  localparam logic [GAIN_WEIGHT_W-1:0] GAIN_WEIGHT_RESET = GAIN_WEIGHT_W'(1);
+  localparam logic [GAIN_THRESHOLD_W-1:0] GAIN_THRESHOLD_RESET = GAIN_THRESHOLD_W'(64);
+  localparam logic [GAIN_VALUE_W-1:0] GAIN_STEP_RESET = GAIN_VALUE_W'(1);
+  localparam logic [GAIN_VALUE_W-1:0] GAIN_LIMIT_RESET = GAIN_VALUE_W'(64);
+
+  // E_c, H, a, b, K, S and M are global, and tracking is enabled per channel
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0]       enable;
+    logic signed [FEATURE_W-1:0]   edge_energy;
+    logic [FEATURE_W-1:0]          half_width;
+    logic [GAIN_WEIGHT_W-1:0]      low_weight;
+    logic [GAIN_WEIGHT_W-1:0]      high_weight;
+    logic [GAIN_THRESHOLD_W-1:0]   threshold;
+    logic [GAIN_VALUE_W-1:0]       step;
+    logic [GAIN_VALUE_W-1:0]       limit;
+  } gain_cfg_t;
+
+  // One-cycle commands, seen by cm_gain at the edge after the write
+  // completes: reload G from CH_ENERGY.GAIN and clear A, or clear A only
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0] reload;
+    logic [NUM_CHANNELS-1:0] clear;
+  } gain_command_t;
+
 endpackage

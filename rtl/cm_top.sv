@@ -96,6 +96,8 @@ module cm_top
   tof_read_t                                            regs_tof_read;
   tof_rdata_t                                           tof_regs_rdata;
   tof_status_t                                          tof_regs_status;
+  gain_cfg_t                                            regs_gain_cfg;
+  gain_command_t                                        regs_gain_command;
 
   channel_mask_t                                        adc_regs_overrun;
   channel_mask_t                                        adc_regs_underrun;
@@ -117,6 +119,10 @@ module cm_top
   ring_event_t                                          dma_regs_event_event;
   ring_event_t                                          dma_regs_wave_event;
   logic                                                 dma_regs_busy;
+  logic             [NUM_CHANNELS-1:0][GAIN_VALUE_W-1:0] gain_all_gain;
+  logic             [NUM_CHANNELS-1:0][GAIN_ACCUM_W-1:0] gain_regs_accum;
+  channel_mask_t                                        gain_regs_limit;
+  logic                                                 gain_regs_busy;
 
   // ==========================================================================
   // Time base
@@ -160,9 +166,18 @@ module cm_top
   // ==========================================================================
   // Pair datapaths
   // ==========================================================================
-  feature_record_t [NUM_PAIRS-1:0] feat_arb_record;
-  wbuf_read_t      [NUM_PAIRS-1:0] fab_wbuf_read;
-  wbuf_data_t      [NUM_PAIRS-1:0] wbuf_fab_data;
+  feature_record_t  [NUM_PAIRS-1:0] feat_arb_record;
+  wbuf_read_t       [NUM_PAIRS-1:0] fab_wbuf_read;
+  wbuf_data_t       [NUM_PAIRS-1:0] wbuf_fab_data;
+  channel_cfg_vec_t                 regs_pair_channel;
+
+  // The energy multipliers take the live gains in place of CH_ENERGY.GAIN
+  always_comb begin
+    regs_pair_channel = regs_all_channel;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      regs_pair_channel[c].energy_gain = gain_all_gain[c];
+    end
+  end
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
     cm_pair #(
@@ -172,7 +187,7 @@ module cm_top
         .rst_ni                (rst_n),
         .adc_pair_sample_i     (adc_pair_sample[p]),
         .regs_pair_global_i    (regs_all_global),
-        .regs_pair_channel_i   (regs_all_channel[2*p+1:2*p]),
+        .regs_pair_channel_i   (regs_pair_channel[2*p+1:2*p]),
         .regs_front_dead_time_i(regs_front_dead_time[2*p+1:2*p]),
         .time_pair_cycle_i     (time_all_cycle),
         .time_front_ts_i       (time_front_ts),
@@ -332,6 +347,30 @@ module cm_top
   );
 
   // ==========================================================================
+  // Gain tracking
+  // ==========================================================================
+  logic [NUM_CHANNELS-1:0][GAIN_VALUE_W-1:0] regs_gain_base;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_gain_base
+    assign regs_gain_base[c] = regs_all_channel[c].energy_gain;
+  end
+
+  cm_gain #(
+      .NUM_CHAN(NUM_CHANNELS)
+  ) u_gain (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .tree_gain_decision_i(tree_all_decision),
+      .regs_gain_base_i    (regs_gain_base),
+      .regs_gain_cfg_i     (regs_gain_cfg),
+      .regs_gain_command_i (regs_gain_command),
+      .gain_all_gain_o     (gain_all_gain),
+      .gain_regs_accum_o   (gain_regs_accum),
+      .gain_regs_limit_o   (gain_regs_limit),
+      .gain_regs_busy_o    (gain_regs_busy)
+  );
+
+  // ==========================================================================
   // DMA
   // ==========================================================================
   cm_dma u_dma (
@@ -413,6 +452,12 @@ module cm_top
       .regs_tof_cfg_o         (regs_tof_cfg),
       .regs_tof_command_o     (regs_tof_command),
       .tof_regs_status_i      (tof_regs_status),
+      .regs_gain_cfg_o        (regs_gain_cfg),
+      .regs_gain_command_o    (regs_gain_command),
+      .gain_regs_gain_i       (gain_all_gain),
+      .gain_regs_accum_i      (gain_regs_accum),
+      .gain_regs_limit_i      (gain_regs_limit),
+      .gain_regs_busy_i       (gain_regs_busy),
       .time_regs_ts_i         (time_all_ts),
       .time_regs_cycle_i      (time_all_cycle),
       .adc_regs_overrun_i     (adc_regs_overrun),
