@@ -570,8 +570,69 @@ with a case, and the Comrie-PSD Interface Specification carries each fix
      - model_selftest (this case), tof_unit_bound (pairs just inside and
        just beyond the bound), tof_edges
 
-9 Consequence of the requirements
-=================================
+9 Review of gain tracking
+=========================
+
+The plan of the gain tracking loop was reviewed before its design work, by
+working an ordinary gamma stream and a drifting gain, limits, errors and mode
+changes through the plan, the released specification (holding, issue and
+decision edges) and the energy multiplier of cm_feat, and by recomputing the
+budget. The direction of the loop (too low a gain drives A up), adjacent
+decisions of one channel only across a swap from T_b = 64 to T_b = 1 and at
+least two edges apart with one bank, A read and written in one stage and G
+in the next so that back-to-back decisions need no forwarding, the
+multiplier loading a pulse's gain exactly once at a fixed edge before its
+holding edge, holding and decision edges independent of the energy so that
+the reference model can follow every gain change, the 17-bit sum of A and
+the cell budget (about 3,700 against 4,500) all held. The faults below were
+shown with a case, and the Comrie-PSD Interface Specification carries each
+fix (section 20).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - K = 1, a = 1, b = 2, aimed at a high-to-low window ratio of 1/2. With
+       A restarted from 0 after a step, every low-window gamma steps up and
+       every high-window gamma steps down, so G drifts as r_low - r_high
+       and settles at a ratio of 1, not a / b. A large K only shrinks the
+       bias.
+     - high
+     - A keeps the excess, K being taken off on an up step and added on a
+       down step, and K must be at least max(a, b), so A stays in (-K, K)
+       and the net steps equal the summed addends over K.
+     - gain_settling (settled ratio against a / b with a small K and
+       unequal weights), gain_unit_adjacent and gain_unit_limits, the gain
+       proof, gain_registers (K below max(a, b) refused)
+   * - 40
+     - Tracking has moved G to G_0 + 500, then M = 10 is written while idle.
+       A clamp to [G_0 - M, G_0 + M] turns the next up step into a fall of
+       about 490. With G_0 = 0 and M = 0 the range [1, 0] is empty and no
+       result is defined.
+     - medium
+     - The bounds are max(G_0 - M, 0) and min(G_0 + M, 65,535). A step moves
+       G at most S in its own direction, never past a bound and never away
+       from the range, and otherwise leaves it, setting the limit flag.
+     - gain_edges (steps at both bounds, a lowered M with G outside the range
+       stepped both ways, G_0 = 0 and M = 0), gain_unit_limits, the gain
+       proof
+   * - 41
+     - A = +30,000 with K = 32,767, then K is lowered to 1,000 and E_c moved
+       while idle. The first high-window gamma of the next run leaves A
+       above K and steps G up.
+     - low
+     - An accepted write of E_c, H, a, b or K clears every A.
+     - gain_edges (an idle write of each setting with A far from 0, then a
+       run), model_selftest
+
+10 Consequence of the requirements
+==================================
 
 The dead-time floor of W + 1 cycles (512 cycles at T = 32) follows from a
 guaranteed fixed latency under round robin over sixteen channels. A channel
