@@ -70,9 +70,9 @@ TESTS        ?=
 
 # Synthesis units and their cell targets (label:modules:share:target)
 SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
-                cm_hist cm_dma cm_regs cm_msr cm_tof
+                cm_hist cm_dma cm_regs cm_msr cm_tof cm_gain
 AREA_GROUPS  ?= channel:cm_front+cm_wbuf+cm_feat:2:6000 tree:cm_tree:1:20000 msr:cm_msr:1:6000 \
-                tof:cm_tof:1:9000
+                tof:cm_tof:1:9000 gain:cm_gain:1:4500
 
 include tools/tools.mk
 
