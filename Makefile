@@ -199,7 +199,8 @@ clean:
 # Each block is synthesized and laid out alone from one config and SDC, at
 # most PNR_JOBS at a time. cm_pair is the front end, buffer and features of
 # one channel pair.
-PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair cm_fab cm_msr cm_tof
+PNR_BLOCKS   ?= cm_tree cm_time cm_rel cm_regs cm_adc cm_hist cm_dma cm_arb cm_pair cm_fab cm_msr cm_tof \
+                cm_gain
 PNR_CONFIG   ?= syn/pnr/config.mk
 PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_LIBS     ?= $(STDCELL_LIBS) $(MACRO_LIBS)
