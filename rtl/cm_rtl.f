@@ -39,3 +39,4 @@ rtl/cm_tof.sv
 rtl/cm_tof_slot.sv
 rtl/cm_regs_tof.sv
 rtl/cm_regs_global.sv
+rtl/cm_regs_gain.sv
