@@ -55,6 +55,14 @@ module cm_regs
     output tof_command_t regs_tof_command_o,
     input  tof_status_t  tof_regs_status_i,
 
+    // Gain tracking
+    output gain_cfg_t                                          regs_gain_cfg_o,
+    output gain_command_t                                      regs_gain_command_o,
+    input  logic          [NUM_CHANNELS-1:0][GAIN_VALUE_W-1:0] gain_regs_gain_i,
+    input  logic          [NUM_CHANNELS-1:0][GAIN_ACCUM_W-1:0] gain_regs_accum_i,
+    input  channel_mask_t                                      gain_regs_limit_i,
+    input  logic                                               gain_regs_busy_i,
+
     // Status and event pulses
     input logic          [     TS_W-1:0] time_regs_ts_i,
     input logic          [  STAMP_W-1:0] time_regs_cycle_i,
@@ -88,6 +96,7 @@ module cm_regs
   localparam int unsigned LMIN_W = LATENCY_W + 1;
   localparam int unsigned NUM_RINGS = 2;
   localparam logic [5:0] GLOBAL_LAST = 6'd34;
+  localparam logic [3:0] CH_ENERGY_WORD = 4'd8;
 
   // ==========================================================================
   // Transfer sequencer
@@ -169,6 +178,7 @@ module cm_regs
   logic                 in_window;
   logic                 in_tof;
   logic                 in_tof_window;
+  logic                 in_gain;
   logic                 global_mapped;
   logic                 ring_mapped;
   logic                 model_mapped;
@@ -177,6 +187,8 @@ module cm_regs
   logic                 window_mapped;
   logic                 tof_hit;
   logic                 tof_mapped;
+  logic                 gain_hit;
+  logic                 gain_mapped;
   logic                 window_high;
   logic                 mapped;
   logic                 ring_select;
@@ -195,6 +207,7 @@ module cm_regs
   assign in_window = (request_addr[15:11] == 5'b00001);
   assign in_tof = (request_addr[15:8] == 8'h03);
   assign in_tof_window = (request_addr[15:12] == 4'h1);
+  assign in_gain = (request_addr[15:7] == 9'h003);
 
   assign ring_select = request_addr[6];
   assign ring_offset = request_addr[4:2];
@@ -210,9 +223,10 @@ module cm_regs
   assign msr_mapped = in_msr && msr_hit;
   assign window_mapped = in_window && (request_addr[3+:MSR_RESULT_W] < MSR_RESULT_W'(MSR_RESULTS));
   assign tof_mapped = in_tof && tof_hit;
+  assign gain_mapped = in_gain && gain_hit;
   assign mapped         = aligned && (global_mapped || ring_mapped || in_channel || in_hist ||
                                       model_mapped || msr_mapped || window_mapped || tof_mapped ||
-                                      in_tof_window);
+                                      in_tof_window || gain_mapped);
 
   // ==========================================================================
   // Merged write word
@@ -246,11 +260,14 @@ module cm_regs
   logic                  gates_ok;
   logic                  bank_drained;
   logic                  msr_done;
+  logic                  gain_limit;
 
   assign global_commit = commit && in_global;
   assign global_decode = decode && in_global;
   assign datapath_busy = (|front_regs_busy_i) || (|feat_regs_busy_i) || arb_regs_busy_i ||
-                         tree_regs_busy_i || rel_regs_busy_i || fab_regs_busy_i || dma_regs_busy_i;
+                         tree_regs_busy_i || rel_regs_busy_i || fab_regs_busy_i || dma_regs_busy_i ||
+                         gain_regs_busy_i;
+  assign gain_limit = |gain_regs_limit_i;
 
   cm_regs_global u_global (
       .clk_i           (clk_i),
@@ -297,6 +314,7 @@ module cm_regs
       .hist_drop_i     (hist_regs_drop_i),
       .bank_drained_i  (bank_drained),
       .msr_done_i      (msr_done),
+      .gain_limit_i    (gain_limit),
       .irq_o           (irq_o)
   );
 
@@ -435,6 +453,38 @@ module cm_regs
   );
 
   // ==========================================================================
+  // Gain tracking
+  // ==========================================================================
+  logic                           gain_commit;
+  logic          [APB_DATA_W-1:0] gain_rdata;
+  logic                           gain_read_only;
+  logic                           gain_idle_only;
+  logic                           gain_refuse;
+  channel_mask_t                  energy_commit;
+
+  assign gain_commit = commit && in_gain;
+
+  cm_regs_gain u_gain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .offset_i       (request_addr[6:2]),
+      .commit_i       (gain_commit),
+      .wdata_i        (merged),
+      .set_i          (set_bits[NUM_CHANNELS-1:0]),
+      .hit_o          (gain_hit),
+      .rdata_o        (gain_rdata),
+      .read_only_o    (gain_read_only),
+      .idle_only_o    (gain_idle_only),
+      .refuse_o       (gain_refuse),
+      .energy_commit_i(energy_commit),
+      .gain_i         (gain_regs_gain_i),
+      .accum_i        (gain_regs_accum_i),
+      .limit_i        (gain_regs_limit_i),
+      .cfg_o          (regs_gain_cfg_o),
+      .command_o      (regs_gain_command_o)
+  );
+
+  // ==========================================================================
   // Channels
   // ==========================================================================
   logic [NUM_CHANNELS-1:0]                  channel_commit;
@@ -453,6 +503,7 @@ module cm_regs
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     assign channel_commit[c] = commit && in_channel && (channel_select == CHANNEL_W'(c));
+    assign energy_commit[c]  = channel_commit[c] && (channel_offset == CH_ENERGY_WORD);
 
     cm_regs_channel u_channel (
         .clk_i          (clk_i),
@@ -572,6 +623,8 @@ module cm_regs
       read_word = APB_DATA_W'(msr_snapshot);
     end else if (in_tof) begin
       read_word = tof_rdata;
+    end else if (in_gain) begin
+      read_word = gain_rdata;
     end
   end
 
@@ -601,6 +654,9 @@ module cm_regs
       read_only = msr_read_only;
     end else if (in_tof) begin
       read_only = tof_read_only;
+    end else if (in_gain) begin
+      read_only = gain_read_only;
+      idle_only = gain_idle_only;
     end else if (in_hist || in_window || in_tof_window) begin
       read_only = 1'b1;
     end else if (in_model) begin
@@ -616,7 +672,7 @@ module cm_regs
 
   assign page_write = (in_channel && channel_page[channel_select]) || in_model;
   assign refuse = (in_global && bank_hit && bank_refuse) || (page_write && !page_write_ok) ||
-                  (in_msr && msr_refuse) || (in_tof && tof_refuse);
+                  (in_msr && msr_refuse) || (in_tof && tof_refuse) || (in_gain && gain_refuse);
   assign window_read_refused = in_model && !request_write && !window_read_ok;
 
   assign check_cfg_error = mapped && request_write && !read_only &&

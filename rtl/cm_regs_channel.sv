@@ -74,7 +74,7 @@ module cm_regs_channel
       peak_window: 5'd8,
       sum_shift: 3'd0,
       cfd_fraction: 8'd128,
-      energy_gain: 16'd256,
+      energy_gain: GAIN_RESET,
       energy_shift: 5'd8,
       energy_offset: 16'sd0,
       score_threshold: '0,

@@ -57,6 +57,7 @@ module cm_regs_global
     input  logic          hist_drop_i,
     input  logic          bank_drained_i,
     input  logic          msr_done_i,
+    input  logic          gain_limit_i,
     output logic          irq_o
 );
 
@@ -64,8 +65,8 @@ module cm_regs_global
   // Constants
   // ==========================================================================
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_5344;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0005_0000;
-  localparam int unsigned IRQ_W = 15;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0006_0000;
+  localparam int unsigned IRQ_W = 16;
   localparam int unsigned LMIN_W = LATENCY_W + 1;
 
   typedef enum logic [5:0] {
@@ -101,7 +102,8 @@ module cm_regs_global
     IRQ_HIST_DROP       = 11,
     IRQ_LOSS            = 12,
     IRQ_BANK_DRAINED    = 13,
-    IRQ_MSR_DONE        = 14
+    IRQ_MSR_DONE        = 14,
+    IRQ_GAIN_LIMIT      = 15
   } irq_bit_e;
 
   global_reg_e offset;
@@ -228,6 +230,7 @@ module cm_regs_global
     irq_cause[IRQ_LOSS] = |loss_i;
     irq_cause[IRQ_BANK_DRAINED] = bank_drained_i;
     irq_cause[IRQ_MSR_DONE] = msr_done_i;
+    irq_cause[IRQ_GAIN_LIMIT] = gain_limit_i;
   end
 
   assign irq_clear = (commit_i && (offset == G_IRQ_STATUS)) ? set_i[IRQ_W-1:0] : '0;
