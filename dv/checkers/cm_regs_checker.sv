@@ -1,5 +1,5 @@
 // ============================================================================
-// cm_regs_checker.sv : APB4, window, bank, analyzer and time-of-flight assertions
+// cm_regs_checker.sv : APB4, window, bank, analyzer, time-of-flight and gain assertions
 // ============================================================================
 
 module cm_regs_checker
@@ -59,7 +59,16 @@ module cm_regs_checker
     input tof_cfg_t     tof_cfg,
     input tof_command_t tof_command,
     input logic         tof_busy,
-    input logic         run
+    input logic         run,
+
+    // Gain tracking
+    input gain_cfg_t                                          gain_cfg,
+    input gain_command_t                                      gain_command,
+    input channel_mask_t                                      gain_limit_flags,
+    input channel_mask_t                                      gain_limit_pulse,
+    input logic          [NUM_CHANNELS-1:0][GAIN_VALUE_W-1:0] gain_live_gain,
+    input logic          [NUM_CHANNELS-1:0][GAIN_ACCUM_W-1:0] gain_live_accum,
+    input logic                                               gain_limit_cause
 );
 
   localparam int unsigned TRANSFER_BOUND = 64;
@@ -319,6 +328,182 @@ module cm_regs_checker
   end
 
   // ==========================================================================
+  // Gain tracking settings and commands
+  // ==========================================================================
+  localparam logic [APB_ADDR_W-1:0] GAIN_CTRL = APB_ADDR_W'('h0180);
+  localparam logic [APB_ADDR_W-1:0] GAIN_EDGE = APB_ADDR_W'('h0184);
+  localparam logic [APB_ADDR_W-1:0] GAIN_THRESHOLD = APB_ADDR_W'('h0190);
+  localparam logic [APB_ADDR_W-1:0] GAIN_LIMIT = APB_ADDR_W'('h0198);
+  localparam logic [APB_ADDR_W-1:0] GAIN_LIVE = APB_ADDR_W'('h01C0);
+  localparam logic [APB_ADDR_W-1:0] CHANNEL_BASE = APB_ADDR_W'('h0400);
+  localparam logic [APB_ADDR_W-1:0] CH_ENERGY = APB_ADDR_W'('h0020);
+  localparam int unsigned CHANNEL_STRIDE = 'h40;
+  localparam int ENERGY_MIN = -(2 ** (FEATURE_W - 1));
+  localparam int ENERGY_MAX = 2 ** (FEATURE_W - 1) - 1;
+
+  // Values of the edge before, kept in flops for the edge comparisons below
+  gain_cfg_t     gain_cfg_q;
+  channel_mask_t gain_limit_flags_q;
+  channel_mask_t gain_limit_pulse_q;
+
+  always_ff @(posedge clk_i) begin
+    gain_cfg_q         <= gain_cfg;
+    gain_limit_flags_q <= gain_limit_flags;
+    gain_limit_pulse_q <= gain_limit_pulse;
+  end
+
+  // A setting changes at the completion edge of a write checked one edge
+  // before, and both edges are idle
+  assert_gain_settings_stable_while_busy :
+  assert property (gain_cfg != gain_cfg_q |-> $past(idle_q) && $past(idle_q, 2));
+
+  assert_gain_command_while_idle :
+  assert property (gain_command != '0 |-> idle_q);
+
+  assert_gain_command_one_cycle :
+  assert property (gain_command != '0 |=> gain_command == '0);
+
+  assert_gain_outputs_known :
+  assert property (!$isunknown({gain_cfg, gain_command}));
+
+  // Every accepted write, decoded here from the bus, and its command at the
+  // edge after its completion
+  logic          gain_written;
+  logic          gain_settings_written;
+  logic          gain_ctrl_written;
+  channel_mask_t gain_energy_written;
+  channel_mask_t gain_clear_written;
+  logic          gain_settings_written_q;
+  logic          gain_ctrl_written_q;
+  channel_mask_t gain_energy_written_q;
+  channel_mask_t gain_clear_written_q;
+
+  assign gain_written = psel_i && penable_i && pready_o && pwrite_i && !pslverr_o;
+  assign gain_settings_written = gain_written && paddr_i >= GAIN_EDGE && paddr_i <= GAIN_THRESHOLD;
+  assign gain_ctrl_written = gain_written && paddr_i == GAIN_CTRL;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      gain_energy_written[c] = gain_written &&
+          paddr_i == CHANNEL_BASE + APB_ADDR_W'(CHANNEL_STRIDE * c) + CH_ENERGY;
+    end
+    gain_clear_written = '0;
+    if (gain_written && paddr_i == GAIN_LIMIT) begin
+      gain_clear_written = pwdata_i[NUM_CHANNELS-1:0] & {{8{pstrb_i[1]}}, {8{pstrb_i[0]}}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_settings_written_q <= 1'b0;
+      gain_ctrl_written_q     <= 1'b0;
+      gain_energy_written_q   <= '0;
+      gain_clear_written_q    <= '0;
+    end else begin
+      gain_settings_written_q <= gain_settings_written;
+      gain_ctrl_written_q     <= gain_ctrl_written;
+      gain_energy_written_q   <= gain_energy_written;
+      gain_clear_written_q    <= gain_clear_written;
+    end
+  end
+
+  channel_mask_t gain_enable_rise;
+  channel_mask_t gain_clear_expected;
+  channel_mask_t gain_flags_fell;
+  channel_mask_t gain_flags_rose;
+
+  assign gain_enable_rise = gain_cfg.enable & ~gain_cfg_q.enable;
+  assign gain_clear_expected = gain_settings_written_q ? '1 :
+                               (gain_ctrl_written_q ? gain_enable_rise : '0);
+  assign gain_flags_fell = gain_limit_flags_q & ~gain_limit_flags;
+  assign gain_flags_rose = gain_limit_flags & ~gain_limit_flags_q;
+
+  assert_gain_reload_edge :
+  assert property (gain_command.reload == gain_energy_written_q);
+
+  assert_gain_clear_edge :
+  assert property (gain_command.clear == gain_clear_expected);
+
+  assert_gain_refused_write_changes_nothing :
+  assert property (pready_o && pslverr_o |=> gain_cfg == gain_cfg_q && gain_command == '0 &&
+                   gain_flags_fell == '0);
+
+  // Every setting inside the ranges that the write refusals keep
+  int gain_window_low;
+  int gain_window_high;
+
+  assign gain_window_low  = int'(gain_cfg.edge_energy) - int'(gain_cfg.half_width);
+  assign gain_window_high = int'(gain_cfg.edge_energy) + int'(gain_cfg.half_width);
+
+  assert_gain_settings_in_range :
+  assert property (gain_window_low >= ENERGY_MIN && gain_window_high <= ENERGY_MAX &&
+                   gain_cfg.half_width != '0 && gain_cfg.low_weight != '0 &&
+                   gain_cfg.high_weight != '0 &&
+                   GAIN_THRESHOLD_W'(gain_cfg.low_weight) <= gain_cfg.threshold &&
+                   GAIN_THRESHOLD_W'(gain_cfg.high_weight) <= gain_cfg.threshold &&
+                   gain_cfg.threshold <= GAIN_THRESHOLD_W'(GAIN_THRESHOLD_MAX) &&
+                   gain_cfg.step != '0);
+
+  // ==========================================================================
+  // Gain limit flags
+  // ==========================================================================
+  // A pulse at the clearing edge leaves its flag set
+  assert_gain_limit_set_by_pulse :
+  assert property ((gain_flags_rose & ~gain_limit_pulse_q) == '0);
+
+  assert_gain_limit_pulse_sets :
+  assert property ((gain_limit_pulse_q & ~gain_limit_flags) == '0);
+
+  assert_gain_limit_cleared_by_write :
+  assert property ((gain_flags_fell & ~gain_clear_written_q) == '0);
+
+  assert_gain_limit_clear_acts :
+  assert property ((gain_limit_flags & gain_clear_written_q & ~gain_limit_pulse_q) == '0);
+
+  assert_gain_limit_cause :
+  assert property (gain_limit_pulse != '0 |=> gain_limit_cause);
+
+  // ==========================================================================
+  // Gain reads
+  // ==========================================================================
+  // A read returns the word that the unit's ports and the flags held
+  // GAIN_READ_LAG edges before its completion edge
+  localparam int unsigned GAIN_READ_LAG = 2;
+
+  logic          [ NUM_CHANNELS-1:0][  APB_DATA_W-1:0]                 gain_live_word;
+  logic          [GAIN_READ_LAG-1:0][NUM_CHANNELS-1:0][APB_DATA_W-1:0] gain_live_history_q;
+  channel_mask_t [GAIN_READ_LAG-1:0]                                   gain_limit_history_q;
+  logic                                                                gain_read;
+  logic                                                                gain_live_read;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      gain_live_word[c] = {gain_live_accum[c], gain_live_gain[c]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gain_live_history_q[0]  <= gain_live_word;
+    gain_limit_history_q[0] <= gain_limit_flags;
+    for (int k = 1; k < GAIN_READ_LAG; k++) begin
+      gain_live_history_q[k]  <= gain_live_history_q[k-1];
+      gain_limit_history_q[k] <= gain_limit_history_q[k-1];
+    end
+  end
+
+  assign gain_read = psel_i && penable_i && pready_o && !pwrite_i && !pslverr_o;
+  assign gain_live_read = gain_read && paddr_i >= GAIN_LIVE &&
+                          paddr_i < GAIN_LIVE + APB_ADDR_W'(4 * NUM_CHANNELS);
+
+  assert_gain_live_read :
+  assert property (gain_live_read |->
+                   prdata_o == gain_live_history_q[GAIN_READ_LAG-1][paddr_i[2+:CHANNEL_W]]);
+
+  assert_gain_limit_read :
+  assert property (gain_read && paddr_i == GAIN_LIMIT |->
+                   prdata_o == APB_DATA_W'(gain_limit_history_q[GAIN_READ_LAG-1]));
+
+  // ==========================================================================
   // Latency computation
   // ==========================================================================
   // Counted from the latest write that restarts it
@@ -498,53 +683,60 @@ module cm_regs_checker
 endmodule
 
 bind cm_regs cm_regs_checker u_cm_regs_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pwdata_i       (pwdata_i),
-    .pstrb_i        (pstrb_i),
-    .pready_o       (pready_o),
-    .prdata_o       (prdata_o),
-    .pslverr_o      (pslverr_o),
-    .model_valid    (regs_tree_model_o.valid),
-    .hist_read_valid(regs_hist_read_o.valid),
-    .idle_q         (idle),
-    .calc_start     (calc_start),
-    .calc_busy      (calc_busy),
-    .irq_o          (irq_o),
-    .model_bank     (regs_tree_model_o.bank),
-    .bank_select    (u_bank.select_q),
-    .bank_code      ({u_bank.code[1], u_bank.code[0]}),
-    .active         (u_bank.active_q),
-    .draining       (u_bank.draining_q),
-    .swap_stamp     (u_bank.swap_stamp_q),
-    .arm            (u_bank.arm_q),
-    .arm_read       (u_bank.arm_read),
-    .fire           (u_bank.fire),
-    .drained        (u_bank.drained_o),
-    .drained_cause  (u_global.irq_status_q[13]),
-    .swap_time      (u_bank.swap_time_q),
-    .ts             (time_regs_ts_i),
-    .cycle          (time_regs_cycle_i),
-    .latency        (latency),
-    .tree_max       (u_bank.tree_max_q),
-    .tree_count     (u_bank.tree_count_q),
-    .base_score     (u_bank.base_score_q),
-    .class_count    (u_bank.class_count_q),
-    .class_map      (u_bank.class_map_q),
-    .msr_read       (regs_msr_read_o),
-    .msr_rdata      (msr_regs_rdata_i),
-    .msr_command    (regs_msr_command_o),
-    .msr_busy       (msr_regs_status_i.busy),
-    .msr_done_event (msr_regs_status_i.done_event),
-    .msr_done_cause (u_global.irq_status_q[14]),
-    .tof_read       (regs_tof_read_o),
-    .tof_rdata      (tof_regs_rdata_i),
-    .tof_cfg        (regs_tof_cfg_o),
-    .tof_command    (regs_tof_command_o),
-    .tof_busy       (tof_regs_status_i.busy),
-    .run            (run)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .pstrb_i         (pstrb_i),
+    .pready_o        (pready_o),
+    .prdata_o        (prdata_o),
+    .pslverr_o       (pslverr_o),
+    .model_valid     (regs_tree_model_o.valid),
+    .hist_read_valid (regs_hist_read_o.valid),
+    .idle_q          (idle),
+    .calc_start      (calc_start),
+    .calc_busy       (calc_busy),
+    .irq_o           (irq_o),
+    .model_bank      (regs_tree_model_o.bank),
+    .bank_select     (u_bank.select_q),
+    .bank_code       ({u_bank.code[1], u_bank.code[0]}),
+    .active          (u_bank.active_q),
+    .draining        (u_bank.draining_q),
+    .swap_stamp      (u_bank.swap_stamp_q),
+    .arm             (u_bank.arm_q),
+    .arm_read        (u_bank.arm_read),
+    .fire            (u_bank.fire),
+    .drained         (u_bank.drained_o),
+    .drained_cause   (u_global.irq_status_q[13]),
+    .swap_time       (u_bank.swap_time_q),
+    .ts              (time_regs_ts_i),
+    .cycle           (time_regs_cycle_i),
+    .latency         (latency),
+    .tree_max        (u_bank.tree_max_q),
+    .tree_count      (u_bank.tree_count_q),
+    .base_score      (u_bank.base_score_q),
+    .class_count     (u_bank.class_count_q),
+    .class_map       (u_bank.class_map_q),
+    .msr_read        (regs_msr_read_o),
+    .msr_rdata       (msr_regs_rdata_i),
+    .msr_command     (regs_msr_command_o),
+    .msr_busy        (msr_regs_status_i.busy),
+    .msr_done_event  (msr_regs_status_i.done_event),
+    .msr_done_cause  (u_global.irq_status_q[14]),
+    .tof_read        (regs_tof_read_o),
+    .tof_rdata       (tof_regs_rdata_i),
+    .tof_cfg         (regs_tof_cfg_o),
+    .tof_command     (regs_tof_command_o),
+    .tof_busy        (tof_regs_status_i.busy),
+    .run             (run),
+    .gain_cfg        (regs_gain_cfg_o),
+    .gain_command    (regs_gain_command_o),
+    .gain_limit_flags(u_gain.limit_q),
+    .gain_limit_pulse(gain_regs_limit_i),
+    .gain_live_gain  (gain_regs_gain_i),
+    .gain_live_accum (gain_regs_accum_i),
+    .gain_limit_cause(u_global.irq_status_q[15])
 );
