@@ -39,4 +39,5 @@ rtl/cm_tof.sv
 rtl/cm_tof_slot.sv
 rtl/cm_regs_tof.sv
 rtl/cm_regs_global.sv
+rtl/cm_gain.sv
 rtl/cm_regs_gain.sv
