@@ -48,7 +48,7 @@
 #define CM_BASE_SCORE_3            0x0088u
 
 #define CM_ID_VALUE                0x43505344u
-#define CM_VERSION_VALUE           0x00050000u
+#define CM_VERSION_VALUE           0x00060000u
 
 #define CM_CTRL_RUN_SHIFT          0
 #define CM_CTRL_RUN_MASK           0x00000001u
@@ -311,6 +311,69 @@
   (CM_TOF_BIN_WINDOW + CM_TOF_BIN_SLOT_STRIDE * (unsigned)(slot) + 4u * (unsigned)(bin))
 
 /* ============================================================================
+ * Gain tracking
+ * ============================================================================ */
+#define CM_GAIN_CTRL               0x0180u
+#define CM_GAIN_EDGE               0x0184u
+#define CM_GAIN_HALF               0x0188u
+#define CM_GAIN_WEIGHT             0x018Cu
+#define CM_GAIN_THRESHOLD          0x0190u
+#define CM_GAIN_STEP               0x0194u
+#define CM_GAIN_LIMIT              0x0198u
+#define CM_GAIN_LIVE_BASE          0x01C0u
+#define CM_GAIN_LIVE_STRIDE        0x0004u
+
+#define CM_GAIN_LIVE(channel)      (CM_GAIN_LIVE_BASE + CM_GAIN_LIVE_STRIDE * (unsigned)(channel))
+
+/* Every register but GAIN_LIMIT and GAIN_LIVE is written only while
+ * STATUS.IDLE is set. ENABLE and the GAIN_LIMIT flags hold one bit per
+ * channel. */
+#define CM_GAIN_CTRL_ENABLE_SHIFT     0
+#define CM_GAIN_CTRL_ENABLE_MASK      0x0000FFFFu
+#define CM_GAIN_LIMIT_FLAGS_SHIFT     0
+#define CM_GAIN_LIMIT_FLAGS_MASK      0x0000FFFFu
+
+/* E_c is signed, and both window ends E_c - H and E_c + H lie within the
+ * signed 21-bit energy range */
+#define CM_GAIN_EDGE_SHIFT            0
+#define CM_GAIN_EDGE_MASK             0x001FFFFFu
+#define CM_GAIN_HALF_SHIFT            0
+#define CM_GAIN_HALF_MASK             0x001FFFFFu
+#define CM_GAIN_ENERGY_MIN            (-1048576)
+#define CM_GAIN_ENERGY_MAX            1048575
+
+/* 1 <= a, b <= K <= CM_GAIN_THRESHOLD_MAX */
+#define CM_GAIN_WEIGHT_LOW_SHIFT      0
+#define CM_GAIN_WEIGHT_LOW_MASK       0x000000FFu
+#define CM_GAIN_WEIGHT_HIGH_SHIFT     8
+#define CM_GAIN_WEIGHT_HIGH_MASK      0x0000FF00u
+#define CM_GAIN_THRESHOLD_SHIFT       0
+#define CM_GAIN_THRESHOLD_MASK        0x0000FFFFu
+#define CM_GAIN_THRESHOLD_MAX         32767u
+
+/* S at least 1, M any value */
+#define CM_GAIN_STEP_STEP_SHIFT       0
+#define CM_GAIN_STEP_STEP_MASK        0x0000FFFFu
+#define CM_GAIN_STEP_LIMIT_SHIFT      16
+#define CM_GAIN_STEP_LIMIT_MASK       0xFFFF0000u
+
+/* Live gain G and signed accumulator A of a channel */
+#define CM_GAIN_LIVE_GAIN_SHIFT       0
+#define CM_GAIN_LIVE_GAIN_MASK        0x0000FFFFu
+#define CM_GAIN_LIVE_ACCUM_SHIFT      16
+#define CM_GAIN_LIVE_ACCUM_MASK       0xFFFF0000u
+
+/* Reset values */
+#define CM_GAIN_CTRL_RESET         0x00000000u
+#define CM_GAIN_EDGE_RESET         0x00001000u
+#define CM_GAIN_HALF_RESET         0x00000400u
+#define CM_GAIN_WEIGHT_RESET       0x00000101u
+#define CM_GAIN_THRESHOLD_RESET    0x00000040u
+#define CM_GAIN_STEP_RESET         0x00400001u
+#define CM_GAIN_LIMIT_RESET        0x00000000u
+#define CM_GAIN_LIVE_RESET         0x00000100u
+
+/* ============================================================================
  * Interrupt causes (IRQ_STATUS and IRQ_ENABLE)
  * ============================================================================ */
 #define CM_IRQ_CFG_ERROR           0
@@ -328,9 +391,10 @@
 #define CM_IRQ_LOSS                12
 #define CM_IRQ_BANK_DRAINED        13
 #define CM_IRQ_MSR_DONE            14
-#define CM_IRQ_COUNT               15
+#define CM_IRQ_GAIN_LIMIT          15
+#define CM_IRQ_COUNT               16
 #define CM_IRQ_BIT(cause)          (1u << (cause))
-#define CM_IRQ_ALL_MASK            0x00007FFFu
+#define CM_IRQ_ALL_MASK            0x0000FFFFu
 
 /* ============================================================================
  * Ring registers
