@@ -2,38 +2,21 @@
 // cm_gain.sv : gain tracking from the gamma Compton edge
 // ============================================================================
 
-// One pipeline serves every channel, at most one decision an edge in any
-// order of channels. Stage 0 is the decision register of cm_tree, loaded at
-// t_d, whose valid, channel, class and energy feed stage 1 directly, so that
-// A changes at t_d + 2 and G at t_d + 3 as the specification's G_1 and read
-// edges require (section 20.2).
-//
-//   stage 1, loaded at t_d + 1: the channel's enable, the two window tests,
-//            the addend (a, -b or none) with its K-corrected forms, and the
-//            channel's bounds L_G = max(G_0 - M, 0), U_G = min(G_0 + M, 65535)
-//   stage 2, writes at t_d + 2: A of the channel is read, the addend added,
-//            the sum compared with +K and -K and corrected by K, and A written
-//   stage 3, writes at t_d + 3: G of the channel is stepped and clamped, G
-//            written and the limit pulse loaded
-//
-// A and G are each read and written in one stage, so a decision of the same
-// channel at the next edge reads the value just written.
-
 module cm_gain
   import cm_pkg::*;
 #(
     parameter int unsigned NUM_CHAN = NUM_CHANNELS
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  decision_t                                tree_gain_decision_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  decision_t                                      tree_gain_decision_i,
     input  logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] regs_gain_base_i,
-    input  gain_cfg_t                                regs_gain_cfg_i,
-    input  gain_command_t                            regs_gain_command_i,
+    input  gain_cfg_t                                      regs_gain_cfg_i,
+    input  gain_command_t                                  regs_gain_command_i,
     output logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] gain_all_gain_o,
     output logic          [NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] gain_regs_accum_o,
     output logic          [NUM_CHAN-1:0]                   gain_regs_limit_o,
-    output logic                                     gain_regs_busy_o
+    output logic                                           gain_regs_busy_o
 );
 
   // ==========================================================================
@@ -41,16 +24,12 @@ module cm_gain
   // ==========================================================================
   localparam int unsigned CHAN_W = (NUM_CHAN > 1) ? $clog2(NUM_CHAN) : 1;
 
-  // E_c - H and E_c + H of any field values, and the energy beside them
+  // E_c - H and E_c + H hold for any field values
   localparam int unsigned WINDOW_W = FEATURE_W + 2;
 
-  // The addend a or -b, and the sums with their K corrections. A + addend
-  // needs GAIN_SUM_W bits, and A + addend - K and A + addend + K one more.
-  // A + addend is kept only when it takes no step, so within (-K, K).
+  // A + a - K and A - b + K take one bit more than the sum
   localparam int unsigned ADDEND_W = GAIN_WEIGHT_W + 1;
   localparam int unsigned CORRECT_W = GAIN_SUM_W + 1;
-
-  // Bounds and steps of G, one bit above the gain
   localparam int unsigned BOUND_W = GAIN_VALUE_W + 1;
 
   localparam logic [GAIN_VALUE_W-1:0] GAIN_MAX = '1;
@@ -66,13 +45,15 @@ module cm_gain
   end
 
   // ==========================================================================
-  // Stage 1: count, window, addend and bounds
+  // Stage 1: windows, addend and bounds
   // ==========================================================================
-  // The record comes from cm_tree's decision register, loaded at t_d, and is
-  // taken at t_d + 1 with the settings and G_0 of that edge
+  // The record is used straight from cm_tree's decision register, loaded at
+  // t_d, with no register of its own here. An input register would put A at
+  // t_d + 3 and G at t_d + 4, one edge later than the read and load edges of
+  // the loop allow.
   logic                    record_valid;
-  logic [   CHANNEL_W-1:0] record_channel;
-  logic [      CHAN_W-1:0] channel;
+  logic    [CHANNEL_W-1:0] record_channel;
+  logic    [   CHAN_W-1:0] channel;
   logic                    channel_known;
   logic                    count;
   window_t                 energy;
@@ -83,25 +64,24 @@ module cm_gain
   logic                    in_high;
   logic                    at_or_above_edge;
 
-  assign record_valid   = tree_gain_decision_i.valid;
+  assign record_valid = tree_gain_decision_i.valid;
   assign record_channel = tree_gain_decision_i.pulse.channel;
-  assign channel        = CHAN_W'(record_channel);
-  assign channel_known  = 32'(record_channel) < NUM_CHAN;
+  assign channel = CHAN_W'(record_channel);
+  assign channel_known = 32'(record_channel) < NUM_CHAN;
 
-  assign energy      = WINDOW_W'($signed(tree_gain_decision_i.pulse.features[FEAT_ENERGY]));
+  assign energy = WINDOW_W'($signed(tree_gain_decision_i.pulse.features[FEAT_ENERGY]));
   assign edge_energy = WINDOW_W'(regs_gain_cfg_i.edge_energy);
-  assign low_edge    = edge_energy - $signed({2'b00, regs_gain_cfg_i.half_width});
-  assign high_edge   = edge_energy + $signed({2'b00, regs_gain_cfg_i.half_width});
+  assign low_edge = edge_energy - $signed({2'b00, regs_gain_cfg_i.half_width});
+  assign high_edge = edge_energy + $signed({2'b00, regs_gain_cfg_i.half_width});
 
   assign at_or_above_edge = energy >= edge_energy;
-  assign in_low           = !at_or_above_edge && energy >= low_edge;
-  assign in_high          = at_or_above_edge && energy < high_edge;
+  assign in_low = !at_or_above_edge && energy >= low_edge;
+  assign in_high = at_or_above_edge && energy < high_edge;
 
   assign count = record_valid && channel_known && tree_gain_decision_i.class_id == CLASS_GAMMA &&
                  regs_gain_cfg_i.enable[record_channel] && (in_low || in_high);
 
-  // The addend and its two K-corrected forms, so that stage 2 adds A to
-  // each in parallel and chooses by sign
+  // Addend and its K-corrected forms
   correct_t threshold;
   correct_t low_weight;
   correct_t high_weight;
@@ -109,33 +89,33 @@ module cm_gain
   correct_t addend_up;
   correct_t addend_down;
 
-  assign threshold   = correct_t'({1'b0, regs_gain_cfg_i.threshold});
-  assign low_weight  = correct_t'({1'b0, regs_gain_cfg_i.low_weight});
+  assign threshold = correct_t'({1'b0, regs_gain_cfg_i.threshold});
+  assign low_weight = correct_t'({1'b0, regs_gain_cfg_i.low_weight});
   assign high_weight = correct_t'({1'b0, regs_gain_cfg_i.high_weight});
 
   assign addend      = in_low ? addend_t'({1'b0, regs_gain_cfg_i.low_weight}) :
                                 -addend_t'({1'b0, regs_gain_cfg_i.high_weight});
-  assign addend_up   = in_low ? low_weight - threshold : -high_weight - threshold;
+  assign addend_up = in_low ? low_weight - threshold : -high_weight - threshold;
   assign addend_down = in_low ? low_weight + threshold : threshold - high_weight;
 
-  // Bounds of the channel: L_G = max(G_0 - M, 0), U_G = min(G_0 + M, 65535)
-  logic [BOUND_W-1:0] base_low;
-  logic [BOUND_W-1:0] base_high;
-  gain_t              bound_low;
-  gain_t              bound_high;
+  // Bounds of the channel
+  logic  [BOUND_W-1:0] base_low;
+  logic  [BOUND_W-1:0] base_high;
+  gain_t               bound_low;
+  gain_t               bound_high;
 
   assign base_low   = {1'b0, regs_gain_base_i[channel]} - {1'b0, regs_gain_cfg_i.limit};
   assign base_high  = {1'b0, regs_gain_base_i[channel]} + {1'b0, regs_gain_cfg_i.limit};
   assign bound_low  = base_low[GAIN_VALUE_W] ? '0 : base_low[GAIN_VALUE_W-1:0];
   assign bound_high = base_high[GAIN_VALUE_W] ? GAIN_MAX : base_high[GAIN_VALUE_W-1:0];
 
-  logic                s1_valid_q;
-  logic   [CHAN_W-1:0] s1_channel_q;
-  addend_t             s1_addend_q;
-  correct_t            s1_addend_up_q;
-  correct_t            s1_addend_down_q;
-  gain_t               s1_bound_low_q;
-  gain_t               s1_bound_high_q;
+  logic                  s1_valid_q;
+  logic     [CHAN_W-1:0] s1_channel_q;
+  addend_t               s1_addend_q;
+  correct_t              s1_addend_up_q;
+  correct_t              s1_addend_down_q;
+  gain_t                 s1_bound_low_q;
+  gain_t                 s1_bound_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,6 +125,8 @@ module cm_gain
     end
   end
 
+  // The stage fields are read only beside their valid bit, so they load at
+  // every edge and keep a select off the stage 1 paths
   always_ff @(posedge clk_i) begin
     s1_channel_q     <= channel;
     s1_addend_q      <= addend;
@@ -157,15 +139,14 @@ module cm_gain
   // ==========================================================================
   // Stage 2: accumulator
   // ==========================================================================
-  // s >= K: A = s - K and up. s <= -K: A = s + K and down. Otherwise A = s.
-  accum_t [NUM_CHAN-1:0] accum_q;
-  accum_t                accum;
-  accum_t                sum;
-  correct_t              sum_up;
-  correct_t              sum_down;
-  logic                  step_up;
-  logic                  step_down;
-  accum_t                accum_new;
+  accum_t   [NUM_CHAN-1:0] accum_q;
+  accum_t                  accum;
+  accum_t                  sum;
+  correct_t                sum_up;
+  correct_t                sum_down;
+  logic                    step_up;
+  logic                    step_down;
+  accum_t                  accum_new;
 
   assign accum     = accum_q[s1_channel_q];
   assign sum       = accum + accum_t'(s1_addend_q);
@@ -176,8 +157,7 @@ module cm_gain
   assign step_down = !step_up && (sum_down[CORRECT_W-1] || sum_down == '0);
   assign accum_new = step_up ? accum_t'(sum_up) : step_down ? accum_t'(sum_down) : sum;
 
-  // A command of the edge wins over an update, which the idle rule keeps
-  // from meeting it
+  // A command wins over an update, although the idle rule keeps them apart
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accum_q <= '0;
@@ -192,12 +172,12 @@ module cm_gain
     end
   end
 
-  logic                s2_valid_q;
-  logic                s2_up_q;
-  logic                s2_down_q;
-  logic   [CHAN_W-1:0] s2_channel_q;
-  gain_t               s2_bound_low_q;
-  gain_t               s2_bound_high_q;
+  logic               s2_valid_q;
+  logic               s2_up_q;
+  logic               s2_down_q;
+  logic  [CHAN_W-1:0] s2_channel_q;
+  gain_t              s2_bound_low_q;
+  gain_t              s2_bound_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,8 +200,6 @@ module cm_gain
   // ==========================================================================
   // Stage 3: gain step and clamp
   // ==========================================================================
-  // Up: min(G + S, U_G) while G < U_G, else G. Down: max(G - S, L_G) while
-  // G > L_G, else G. A step cut short or stopped by a bound is a limit.
   gain_t [NUM_CHAN-1:0] gain_q;
   gain_t                gain;
   logic  [ BOUND_W-1:0] gain_plus;
@@ -249,11 +227,17 @@ module cm_gain
   assign gain_new   = s2_up_q ? gain_up : gain_down;
   assign limit      = (s2_up_q && (at_high || past_high)) || (s2_down_q && (at_low || past_low));
 
+  logic s3_valid_q;
+
+  // Gains and limit pulses
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_q            <= {NUM_CHAN{GAIN_RESET}};
       gain_regs_limit_o <= '0;
+      s3_valid_q        <= 1'b0;
     end else begin
+      s3_valid_q <= s2_valid_q;
       for (int ch = 0; ch < NUM_CHAN; ch++) begin
         if (regs_gain_command_i.reload[ch]) begin
           gain_q[ch] <= regs_gain_base_i[ch];
@@ -270,7 +254,9 @@ module cm_gain
   // ==========================================================================
   assign gain_all_gain_o   = gain_q;
   assign gain_regs_accum_o = accum_q;
-  assign gain_regs_busy_o  = s1_valid_q || s2_valid_q;
+
+  // Busy from the record at the input to the edge after the G write
+  assign gain_regs_busy_o  = tree_gain_decision_i.valid || s1_valid_q || s2_valid_q || s3_valid_q;
 
   // ==========================================================================
   // Fields not used here

@@ -13,21 +13,22 @@ module cm_gain_checker
     input logic clk_i,
     input logic rst_ni,
 
-    input decision_t                                 tree_gain_decision_i,
+    input decision_t                                      tree_gain_decision_i,
     input logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] regs_gain_base_i,
-    input gain_cfg_t                                 regs_gain_cfg_i,
-    input gain_command_t                             regs_gain_command_i,
+    input gain_cfg_t                                      regs_gain_cfg_i,
+    input gain_command_t                                  regs_gain_command_i,
     input logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] gain_all_gain_o,
     input logic          [NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] gain_regs_accum_o,
     input logic          [NUM_CHAN-1:0]                   gain_regs_limit_o,
-    input logic                                      gain_regs_busy_o,
+    input logic                                           gain_regs_busy_o,
 
     input logic              s1_valid_q,
     input logic [CHAN_W-1:0] s1_channel_q,
     input logic              s2_valid_q,
     input logic              s2_up_q,
     input logic              s2_down_q,
-    input logic [CHAN_W-1:0] s2_channel_q
+    input logic [CHAN_W-1:0] s2_channel_q,
+    input logic              s3_valid_q
 );
 
   default clocking @(posedge clk_i);
@@ -40,13 +41,13 @@ module cm_gain_checker
   // ==========================================================================
   // The register checks keep K from max(a, b) to 32,767 and a, b and S at
   // least 1. The accumulator bound rests on them.
-  logic                             settings_legal;
-  logic signed [GAIN_SUM_W-1:0]     threshold;
-  logic        [GAIN_WEIGHT_W-1:0]  weight_max;
+  logic                            settings_legal;
+  logic signed [   GAIN_SUM_W-1:0] threshold;
+  logic        [GAIN_WEIGHT_W-1:0] weight_max;
 
   assign weight_max = regs_gain_cfg_i.low_weight > regs_gain_cfg_i.high_weight ?
                       regs_gain_cfg_i.low_weight : regs_gain_cfg_i.high_weight;
-  assign threshold  = GAIN_SUM_W'(regs_gain_cfg_i.threshold);
+  assign threshold = GAIN_SUM_W'(regs_gain_cfg_i.threshold);
   assign settings_legal = regs_gain_cfg_i.low_weight != '0 && regs_gain_cfg_i.high_weight != '0 &&
                           GAIN_THRESHOLD_W'(weight_max) <= regs_gain_cfg_i.threshold &&
                           regs_gain_cfg_i.threshold <= GAIN_THRESHOLD_W'(GAIN_THRESHOLD_MAX);
@@ -58,8 +59,14 @@ module cm_gain_checker
 
   assign command = NUM_CHAN'(regs_gain_command_i.reload | regs_gain_command_i.clear);
 
+  // Busy while a stage holds a decision, the record at the input and the
+  // edge after the G write included
   assert_busy_is_stages :
-  assert property (gain_regs_busy_o == (s1_valid_q || s2_valid_q));
+  assert property (gain_regs_busy_o ==
+    (tree_gain_decision_i.valid || s1_valid_q || s2_valid_q || s3_valid_q));
+
+  assert_busy_after_count :
+  assert property (s1_valid_q |-> gain_regs_busy_o ##1 gain_regs_busy_o ##1 gain_regs_busy_o);
 
   assert_step_needs_decision :
   assert property (s2_up_q || s2_down_q |-> s2_valid_q);
@@ -72,6 +79,9 @@ module cm_gain_checker
   // A stage that held a decision at the edge before holds the next stage's
   assert_stage_follows :
   assert property (s2_valid_q == $past(s1_valid_q));
+
+  assert_last_stage_follows :
+  assert property (s3_valid_q == $past(s2_valid_q));
 
   assert_stage_channel :
   assert property (s2_valid_q |-> s2_channel_q == $past(s1_channel_q));
@@ -88,17 +98,19 @@ module cm_gain_checker
   // Outputs known after reset
   // ==========================================================================
   assert_outputs_known :
-  assert property (!$isunknown({gain_all_gain_o, gain_regs_accum_o, gain_regs_limit_o, gain_regs_busy_o}));
+  assert property (!$isunknown(
+      {gain_all_gain_o, gain_regs_accum_o, gain_regs_limit_o, gain_regs_busy_o}
+  ));
 
   // ==========================================================================
   // Per channel
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
-    logic signed [GAIN_SUM_W-1:0]   accum;
+    logic signed [  GAIN_SUM_W-1:0] accum;
     logic        [GAIN_VALUE_W-1:0] gain;
     logic        [GAIN_VALUE_W-1:0] gain_q;
-    logic        [GAIN_VALUE_W:0]   base_low;
-    logic        [GAIN_VALUE_W:0]   base_high;
+    logic        [  GAIN_VALUE_W:0] base_low;
+    logic        [  GAIN_VALUE_W:0] base_high;
     logic        [GAIN_VALUE_W-1:0] bound_low;
     logic        [GAIN_VALUE_W-1:0] bound_high;
     logic        [GAIN_VALUE_W-1:0] bound_low_q;
@@ -112,8 +124,8 @@ module cm_gain_checker
     logic                           legal_q;
     logic                           rise;
     logic                           fall;
-    logic        [GAIN_VALUE_W:0]   full_up;
-    logic        [GAIN_VALUE_W:0]   full_down;
+    logic        [  GAIN_VALUE_W:0] full_up;
+    logic        [  GAIN_VALUE_W:0] full_down;
 
     assign accum      = GAIN_SUM_W'($signed(gain_regs_accum_o[ch]));
     assign gain       = gain_all_gain_o[ch];
@@ -155,8 +167,11 @@ module cm_gain_checker
 
     // A lies in (-K, K) after every update
     assert_accum_in_range :
-    assert property (update_q && legal_q && settings_legal |->
-      accum > -$signed(threshold) && accum < $signed(threshold));
+    assert property (update_q && legal_q && settings_legal |-> accum > -$signed(
+        threshold
+    ) && accum < $signed(
+        threshold
+    ));
 
     // A command clears A, and a reload loads G with G_0
     assert_command_clears :
@@ -177,8 +192,7 @@ module cm_gain_checker
     assert property (down_q |-> !rise);
 
     assert_step_size :
-    assert property (up_q || down_q |->
-      (rise ? gain - gain_q : gain_q - gain) <= step_q);
+    assert property (up_q || down_q |-> (rise ? gain - gain_q : gain_q - gain) <= step_q);
 
     // A step never passes a bound and never moves G away from [L_G, U_G]
     assert_up_stops_at_bound :
@@ -237,5 +251,6 @@ bind cm_gain cm_gain_checker #(
     .s2_valid_q          (s2_valid_q),
     .s2_up_q             (s2_up_q),
     .s2_down_q           (s2_down_q),
-    .s2_channel_q        (s2_channel_q)
+    .s2_channel_q        (s2_channel_q),
+    .s3_valid_q          (s3_valid_q)
 );
