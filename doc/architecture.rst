@@ -46,6 +46,8 @@ cm_msr        1      strobe register, popcount, run state, 2048 x 35 history
                      (cm_msr_totals)
 cm_tof        1      run state, eight slots (cm_tof_slot) with their last start
                      and stop events and a 128 x 32 bin RAM (cm_bin_array)
+cm_gain       1      live gain and accumulator per channel, three-stage update
+                     pipeline
 ============  =====  ==========================================================
 
 Samples enter cm_adc, which takes each channel's sample at its slot edge and
@@ -65,7 +67,9 @@ and histogram memories. cm_msr takes the strobes as they leave cm_top and
 counts their coincidences, with its registers and result window in cm_regs.
 cm_tof takes the same strobes with the fine field of each, which cm_rel
 presents beside the strobe, and histograms the time of flight of eight
-channel pairs.
+channel pairs. cm_gain takes the decision records beside cm_rel and cm_fab
+and steps each channel's live gain, which cm_top passes to the energy
+multipliers of cm_feat in place of the configured gain.
 Cell counts and timing slack after synthesis are given in the measured
 results of the README.
 
@@ -908,6 +912,101 @@ when the array is free. A read while CLEARING is answered with 0 at t + 1.
 A read holds every pair whose bin was written before its RAM read, about six
 edges before the response.
 
+5.7 cm_gain
+-----------
+
+cm_gain is the gain tracking loop of section 20 of the specification. The
+engine presents at most one decision per edge, so one pipeline serves all
+channels, in any order of channels and with one channel at adjacent edges.
+Each channel holds a 16-bit live gain G and a 16-bit signed accumulator A in
+flops, reset to 256 and 0. Its ports are listed in the following table.
+
+=====================  =====  ==================================================
+Port                   Dir    Meaning
+=====================  =====  ==================================================
+tree_gain_decision_i   in     decision record of cm_tree, loaded at t_d
+regs_gain_base_i       in     G_0 of each channel (CH_ENERGY.GAIN)
+regs_gain_cfg_i        in     enable mask, E_c, H, a, b, K, S and M, constant
+                              while busy
+regs_gain_command_i    in     one-cycle reload and clear masks
+gain_all_gain_o        out    live gains from their flops, to cm_feat through
+                              cm_top and to cm_regs
+gain_regs_accum_o      out    accumulators from their flops
+gain_regs_limit_o      out    one-cycle pulse of a channel whose step was cut
+                              short or stopped by a bound
+gain_regs_busy_o       out    a decision between the input and the edge after
+                              its gain write
+=====================  =====  ==================================================
+
+Stage 0 is the decision register of cm_tree. cm_gain uses its valid bit,
+channel, class and energy E (feature 6) directly and has no input register,
+because one would move the accumulator and gain writes an edge past the read
+and load edges of section 20.2 of the specification. The stage 1 logic
+therefore starts at the port and has its 1,500 ps. The stages of a decision
+loaded at t_d are listed in the following table.
+
+=========  =========  =========================================================
+Stage      Edge       Contents and action
+=========  =========  =========================================================
+0          t_d        valid, channel, class and E of the record, in cm_tree
+1          t_d + 1    count bit (gamma, channel enabled, E in a window), the
+                      channel, the addend (a or -b), the addend less K and plus
+                      K, and the bounds L_G and U_G from G_0 and M
+2          t_d + 2    A read and written, up or down step, channel and bounds
+3          t_d + 3    G read and written, limit pulse
+=========  =========  =========================================================
+
+Stage 1 compares E with E_c - H, E_c and E_c + H, each formed from the
+settings at full width, and forms the two K-corrected addends from the
+settings of the selected window. The bounds take G_0 of the channel by a
+16-way select and saturate at 0 and 65,535. Stage 2 reads A of its channel
+by a 16-way select and forms A plus each of the three addends in parallel.
+It steps up when A + addend - K is not negative, steps down when
+A + addend + K is zero or negative, and writes the matching sum back in the
+same stage. Stage 3 likewise reads G, forms G + S and G - S, clamps the
+result to the bound, leaves G where it is when it already lies at or beyond
+the bound of the step, and loads the limit pulse of a step cut short or
+stopped. Each state is read and written in one stage, so a decision of the
+same channel at the next edge reads the value just written and nothing is
+forwarded.
+
+The port timing is given in the following table.
+
+=====================  ========================================================
+Signal                 Timing rule
+=====================  ========================================================
+tree_gain_decision_i   taken at t_d + 1
+gain_regs_accum_o      written at t_d + 2, so sampled with the decision from
+                       t_d + 3
+gain_all_gain_o        written at t_d + 3, so an energy multiplier that loads
+                       its gain at edge x >= t_d + 4 takes the new value
+                       (G_1 = 4)
+gain_regs_limit_o      loaded at t_d + 3, high when sampled at t_d + 4 only
+gain_regs_busy_o       high when sampled at t_d + 1 to t_d + 4
+regs_gain_command_i    loaded by cm_regs at the completion edge x of the
+                       write, and G and A written at x + 1
+=====================  ========================================================
+
+cm_feat loads a pulse's gain into its serial multiplier at t_h - 20
+(GAIN_LOAD). cm_regs samples its read data one edge before a transfer
+completes and sets a channel's limit flag from the pulse at t_d + 4, which
+gives the read edges of section 20.2 of the specification.
+
+A reload loads G with G_0 and clears A, and a clear clears A alone. Both
+come only while STATUS.IDLE is set, and gain_regs_busy_o counts toward IDLE
+from the edge at which the record is presented to the edge after the gain
+write, so a command never meets a decision in the pipeline. A command would
+win over an update of the same edge, and the checker asserts that none
+meets one. G_0 and the settings are also written only while idle, so the
+addends and bounds formed in stage 1 still hold in stages 2 and 3.
+
+cm_gain must stay under 4,500 cells. It synthesizes to 3,704 cells at the
+slow corner, of which 649 are flops (512 of state, 16 limit pulses and the
+stage registers), and uses no macro. The worst setup slack before placement
+is 190 ps, on the window compare from the energy port to the stage 1
+addends, and the accumulator path (the 16-way select of A, the 18-bit adds
+and the K compare) has 214 ps, both above the 10% margin of 188 ps.
+
 6 Memories
 ==========
 
@@ -1006,5 +1105,10 @@ cm_tof_checker         no sweep meeting an update, one update per slot and
 cm_tof_port_checker    states exclusive and BUSY their OR, exact CLEARING
                        and DRAINING lengths, one answer per read within 64
                        cycles, clear only while IDLE
+cm_gain_checker        A within (-K, K) after every update, steps of at most S
+                       in their own direction that never pass or leave a
+                       bound, limit pulses against the steps, no command
+                       while a decision is in the pipeline, busy against the
+                       stages, outputs known after reset
 cm_fifo_checker        flags against the count, stable output while stalled
 =====================  ========================================================

@@ -32,6 +32,8 @@ cm_pair     cm_front, cm_wbuf and cm_feat of pair 0            2
 cm_fab      record queues, capture reader and staging buffer   1
 cm_msr      multiplicity analyzer, history and bin RAMs        3
 cm_tof      time-of-flight unit and its eight bin RAMs         8
+cm_gain     gain tracking pipeline, live gains and             none
+            accumulators
 ==========  =================================================  ==============
 
 cm_pair (rtl/cm_pair.sv) holds the three units of one channel pair, and
@@ -135,7 +137,9 @@ cm_tree, cm_fab and cm_dma, cm_rel and cm_regs gained the fine store and the
 time-of-flight registers, cm_pair forms the offset, and cm_msr takes the
 shared bin array. cm_time, cm_adc and cm_hist keep the rows of their earlier
 layouts, because their RTL and the package types they use have not changed
-since.
+since. cm_gain, the gain tracking unit, was laid out on its own RTL at the
+shared settings, which it needs no exception to. Its worst setup path at WC
+runs from the energy port to the stage 1 addends.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
@@ -152,13 +156,16 @@ cm_pair     14,958       2     3,468    42.5     156.6      44.5     650.0      
 cm_fab      20,058       1     3,105    44.2     797.2      58.2    1033.5      18.2         0    0  pass
 cm_msr       8,262       3     4,861    41.2     228.9      59.2    1084.6      19.2         0    0  pass
 cm_tof      13,029       8     3,635    42.8     425.3      53.8    1046.1      17.0         0    0  pass
+cm_gain      4,598       0       591    48.4     199.9      56.3     874.2      24.3         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
 The layouts ran on a shared 8-core machine with a load average of 8 to 30,
 two at a time with two threads each. cm_msr, cm_arb, cm_pair, cm_dma and
 cm_tree took 35 minutes in all, cm_fab 5 minutes on its hand placement, and
 cm_regs and cm_rel 25 minutes. cm_tof took 2.2 minutes on its hand placement,
-synthesis included, laid out alone at a load average of about 16.
+synthesis included, laid out alone at a load average of about 16. cm_gain
+took 0.9 minutes, synthesis included, laid out alone at a load average of
+about 18.
 
 5 Equivalence and gate level
 ============================
@@ -167,6 +174,7 @@ make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
 following table. The nine blocks laid out on this tree were checked on
 their new layouts, and cm_time, cm_adc and cm_hist on their earlier ones.
+cm_gain was checked on its first layout.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -183,6 +191,7 @@ cm_pair     2                   equivalent
 cm_fab      1                   equivalent
 cm_msr      3                   equivalent
 cm_tof      8                   equivalent
+cm_gain     none                equivalent
 ==========  ==================  ===========
 
 The check runs in mode replace with registers free, so a register may be
