@@ -29,6 +29,7 @@ dv/tb/cm_tb.sv
 dv/model/cm_model.c
 dv/model/cm_model_msr.c
 dv/model/cm_model_tof.c
+dv/model/cm_model_gain.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/gen/cm_pulsegen.c

@@ -10,7 +10,8 @@ import sys
 from pathlib import Path
 
 SOURCES = ["dv/model/cm_model_selftest.c", "dv/model/cm_model.c", "dv/model/cm_model_msr.c",
-           "dv/model/cm_model_tof.c", "dv/model/cm_model_class.c", "dv/model/cm_model_front.c"]
+           "dv/model/cm_model_tof.c", "dv/model/cm_model_gain.c", "dv/model/cm_model_class.c",
+           "dv/model/cm_model_front.c"]
 
 
 def main():

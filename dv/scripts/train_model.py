@@ -60,6 +60,7 @@ def build_tools(work):
                             str(ROOT / "dv/model/cm_model.c"),
                             str(ROOT / "dv/model/cm_model_msr.c"),
                             str(ROOT / "dv/model/cm_model_tof.c"),
+                            str(ROOT / "dv/model/cm_model_gain.c"),
                             str(ROOT / "dv/model/cm_model_class.c"),
                             str(ROOT / "dv/model/cm_model_front.c"),
                             str(ROOT / "dv/model/cm_feature_vectors.c"),

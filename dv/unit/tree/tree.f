@@ -16,6 +16,7 @@ dv/unit/tree/tb_cm_tree.sv
 dv/model/cm_model.c
 dv/model/cm_model_msr.c
 dv/model/cm_model_tof.c
+dv/model/cm_model_gain.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/model/cm_feature_vectors.c

@@ -1,0 +1,87 @@
+// ============================================================================
+// cm_model_gain.h : gain tracking loop model, DPI-C entry points
+// ============================================================================
+
+#ifndef CM_MODEL_GAIN_H
+#define CM_MODEL_GAIN_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// ============================================================================
+// Timing
+// ============================================================================
+// A decision presented at t_d is in the gain of a load at edge t_d + G_1
+#define CMM_GAIN_UPDATE      4
+// A pulse held at t_h loads its gain at edge t_h - G_2
+#define CMM_GAIN_LOAD        20
+// A read completing at edge x sees G of t_d <= x - 5, A of t_d <= x - 4 and
+// the limit bits of t_d <= x - 6
+#define CMM_GAIN_READ_GAIN   5
+#define CMM_GAIN_READ_ACCUM  4
+#define CMM_GAIN_READ_LIMIT  6
+
+// ============================================================================
+// Loop core
+// ============================================================================
+#define CMM_GAIN_CHANNELS 16
+#define CMM_GAIN_RESET    256
+#define CMM_GAIN_MAX      65535
+
+typedef struct {
+  uint32_t enable;
+  int32_t  edge_energy;
+  int32_t  half_width;
+  int32_t  low_weight;
+  int32_t  high_weight;
+  int32_t  threshold;
+  int32_t  step;
+  int32_t  limit;
+} cmm_gain_cfg_t;
+
+typedef struct {
+  cmm_gain_cfg_t cfg;
+  int32_t        base[CMM_GAIN_CHANNELS];
+  int32_t        gain[CMM_GAIN_CHANNELS];
+  int32_t        accum[CMM_GAIN_CHANNELS];
+} cmm_gain_loop_t;
+
+// What one decision did to its channel
+typedef struct {
+  int counted;
+  int direction;
+  int limit;
+} cmm_gain_effect_t;
+
+// Every G = 256, every A = 0, settings at their register reset values
+void cmm_gain_loop_reset(cmm_gain_loop_t *loop);
+
+// One decision of class `class_id` with energy `energy` on channel `ch`
+void cmm_gain_loop_decide(cmm_gain_loop_t *loop, int ch, int class_id, int32_t energy,
+                          cmm_gain_effect_t *effect);
+
+// Reload (G = G_0 and A = 0) and clear (A = 0) masks
+void cmm_gain_loop_command(cmm_gain_loop_t *loop, uint32_t reload, uint32_t clear);
+
+// ============================================================================
+// Unit bench
+// ============================================================================
+// The unit calls are timeless, one decision at a time. Settings take the
+// widths of the cm_gain ports (edge_energy is signed 21-bit) and clear no A,
+// because the clears come from cm_regs as commands.
+void cm_gain_unit_reset(void);
+void cm_gain_unit_config(int enable_mask, int edge_energy, int half_width, int low_weight,
+                         int high_weight, int threshold, int step, int limit);
+void cm_gain_unit_base(int ch, int base);
+void cm_gain_unit_command(int reload_mask, int clear_mask);
+int  cm_gain_unit_decision(int ch, int class_id, int energy);
+void cm_gain_unit_state(int ch, int *gain, int *accum);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
