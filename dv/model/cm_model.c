@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "cm_model.h"
+#include "cm_model_gain.h"
 #include "cm_model_int.h"
 #include "cm_model_msr.h"
 #include "cm_model_tof.h"
@@ -28,6 +29,7 @@ typedef struct {
   int      fine;
   int32_t  score;
   int32_t  energy;
+  int      gain_limit;
 } record_t;
 
 typedef struct {
@@ -278,13 +280,18 @@ enum {
 #define IRQ_FAB_DROP  0x400u
 #define IRQ_BANK_DRAINED 0x2000u
 #define IRQ_MSR_DONE  0x4000u
-#define IRQ_CAUSES    0x7FFFu
+#define IRQ_GAIN_LIMIT 0x8000u
+#define IRQ_CAUSES    0xFFFFu
 
 // Analyzer registers and window
 #define MSR_REG_FIRST    0x0200
 #define MSR_REG_END      0x021C
 #define MSR_WINDOW_FIRST 0x0800
 #define MSR_WINDOW_END   0x0C28
+
+// Gain tracking registers
+#define GAIN_REG_FIRST   0x0180
+#define GAIN_REG_END     0x0200
 
 // Time-of-flight registers and window
 #define TOF_REG_FIRST    0x0300
@@ -780,14 +787,20 @@ static uint64_t span_busy(const issue_span_t *span) {
 }
 
 // Returns the pulse's tree count, the edges it occupies the engine
-static int issue(const cmm_pulse_t *pulse, int64_t edge) {
+static int issue(const cmm_pulse_t *held, int64_t edge) {
   record_t       record;
   cmm_decision_t decision;
+  cmm_pulse_t    issued = *held;
+  cmm_pulse_t   *pulse  = &issued;
   int            features[CMM_FEATURES];
   int64_t        distance;
   int            index;
   int            trees;
 
+  // Every decision that the gain load at t_h - G_2 sees has issued before
+  pulse->features[6] = cmm_energy(pulse->features[1],
+                                  cmm_gain_at(pulse->channel, pulse->hold_edge - CMM_GAIN_LOAD),
+                                  pulse->energy_shift, pulse->energy_offset);
   for (index = 0; index < CMM_FEATURES; index++) {
     features[index] = pulse->features[index];
   }
@@ -805,6 +818,8 @@ static int issue(const cmm_pulse_t *pulse, int64_t edge) {
   record.model_class = decision.model_class;
   record.fine        = 16 * pulse->offset + pulse->fraction;
   record.energy      = pulse->features[6];
+  record.gain_limit  = cmm_gain_decision(pulse->channel, record.class_id, record.energy,
+                                         record.decide);
 
   // Release on the 13-bit counter, so a late decision is judged modulo 8192
   distance = (pulse->port_edge + (int64_t)model.latency - record.decide) % CMM_STAMP_MOD;
@@ -937,6 +952,9 @@ static void route(int64_t edge) {
       model.late_count++;
       model.irq_status |= IRQ_LATE;
     }
+    if (record->gain_limit) {
+      model.irq_status |= IRQ_GAIN_LIMIT;
+    }
     if (sinks & 1) {
       queue_push(&model.events, record);
     }
@@ -1008,6 +1026,7 @@ void cm_model_reset(void) {
   wave_reset();
   cm_msr_reset();
   cm_tof_reset();
+  cmm_gain_reset();
   if (ratio_log) {
     fflush(ratio_log);
   }
@@ -1242,6 +1261,20 @@ static void tof_feed(int64_t edge) {
 }
 
 // ============================================================================
+// Gain tracking
+// ============================================================================
+// Refusals depend on IDLE and the register values alone, which do not change
+// within a transfer, so a write is judged at its completion
+static int gain_write(int addr, uint32_t data, int strb, int64_t edge, int idle) {
+  int error = cmm_gain_write(addr, data, strb, edge, idle);
+
+  if (error && cmm_gain_cfg_error()) {
+    model.irq_status |= IRQ_CFG_ERROR;
+  }
+  return error;
+}
+
+// ============================================================================
 // APB writes
 // ============================================================================
 static uint32_t merge(uint32_t old, uint32_t data, int strb) {
@@ -1465,6 +1498,9 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       if (merge(0, data, strb) & IRQ_MSR_DONE) {
         msr_irq_cleared(edge);
       }
+      if ((merge(0, data, strb) & IRQ_GAIN_LIMIT) && cmm_gain_irq_clear(edge, model.edge)) {
+        model.irq_status |= IRQ_GAIN_LIMIT;
+      }
       return 0;
 
     case REG_IRQ_ENABLE:
@@ -1656,6 +1692,9 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
   model.chan_reg[ch][offset / 4] = value;
   decode_channel(ch);
   update_dead_times();
+  if (offset == CH_ENERGY) {
+    cmm_gain_base(ch, (int)(value & 0xFFFF), edge);
+  }
   return 0;
 }
 
@@ -1706,6 +1745,9 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
   if (addr >= 0x0100 && addr < 0x0180) {
     return write_ring((addr - 0x0100) >> 6, addr & 0x3F, data, strb);
   }
+  if (addr >= GAIN_REG_FIRST && addr < GAIN_REG_END) {
+    return gain_write(addr, data, strb, edge, idle);
+  }
   if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
     return msr_write(addr, data, strb, edge, &transfer);
   }
@@ -1742,6 +1784,9 @@ static int mapped(int addr) {
   }
   if (addr >= MSR_WINDOW_FIRST && addr < MSR_WINDOW_END) {
     return 1;
+  }
+  if (addr >= GAIN_REG_FIRST && addr < GAIN_REG_END) {
+    return cmm_gain_mapped(addr);
   }
   if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
     return 1;
@@ -1787,7 +1832,7 @@ static int swap_register_read(int offset, const transfer_t *transfer, uint32_t *
 static int read_global(int offset, const transfer_t *transfer, uint32_t *data) {
   switch (offset) {
     case REG_ID:            *data = 0x43505344; return 1;
-    case REG_VERSION:       *data = 0x00050000; return 1;
+    case REG_VERSION:       *data = 0x00060000; return 1;
     case REG_CTRL:          *data = model.ctrl; return 1;
     case REG_LATENCY:       *data = model.latency; return 1;
     case REG_LATENCY_MIN:   *data = (uint32_t)latency_min(); return 1;
@@ -1895,6 +1940,9 @@ int cm_model_apb_read(int addr, uint32_t *data) {
   if (addr >= MSR_REG_FIRST) {
     return msr_register_read(addr, &transfer, data);
   }
+  if (addr >= GAIN_REG_FIRST) {
+    return cmm_gain_read(addr, model.edge + 1, data);
+  }
   if (addr >= 0x0100) {
     return read_ring((addr - 0x0100) >> 6, addr & 0x3F, data);
   }
@@ -1923,6 +1971,7 @@ void cm_model_advance(int64_t edge) {
   // unseen can hold before edge + 106, so issues up to edge + 104 are final.
   cmm_front_slots(edge + 1);
   model.horizon = edge + 104;
+  cmm_gain_now(edge);
   schedule(model.horizon);
   route(edge);
   wave_advance();

@@ -32,6 +32,10 @@ int32_t cmm_sat21(int64_t value) {
   return (int32_t)value;
 }
 
+int32_t cmm_energy(int32_t long_sum, int gain, int shift, int offset) {
+  return cmm_sat21(cmm_floor_shift((int64_t)long_sum * gain, shift) + offset);
+}
+
 static int run_applies(int64_t edge) {
   if (cmm_front.run_start == CMM_NEVER || edge < cmm_front.run_start + 2) {
     return 0;
@@ -179,9 +183,8 @@ static void finish_pulse(int ch) {
   pulse.features[3] = cmm_sat21(cmm_floor_shift(sum_tail2, cfg->sum_shift));
   pulse.features[4] = (int32_t)peak;
   pulse.features[5] = (int32_t)(m90 - m10);
-  pulse.features[6] = cmm_sat21(
-      cmm_floor_shift((int64_t)pulse.features[1] * cfg->gain, cfg->energy_shift) +
-      cfg->energy_offset);
+  pulse.energy_shift  = cfg->energy_shift;
+  pulse.energy_offset = cfg->energy_offset;
 
   // CFD fraction and time base
   ts = cmm_timestamp(chan->open_port);

@@ -80,6 +80,55 @@ void cm_gain_unit_command(int reload_mask, int clear_mask);
 int  cm_gain_unit_decision(int ch, int class_id, int energy);
 void cm_gain_unit_state(int ch, int *gain, int *accum);
 
+// ============================================================================
+// Block model
+// ============================================================================
+// Edges are the specification's edge numbers k, and the block model's calls
+// below are made by cm_model.c.
+void    cmm_gain_reset(void);
+
+// Every input up to edge `edge` has been given
+void    cmm_gain_now(int64_t edge);
+
+// G of channel `ch` in effect at edge `edge`, for a pulse's energy
+int32_t cmm_gain_at(int ch, int64_t edge);
+
+// A decision presented at edge `decide`, in t_d order. Returns 1 when it
+// sets the channel's limit bit.
+int     cmm_gain_decision(int ch, int class_id, int32_t energy, int64_t decide);
+
+// An accepted CH_ENERGY write of channel `ch` that completed at edge `edge`
+void    cmm_gain_base(int ch, int base, int64_t edge);
+
+// A register of 0x0180 to 0x01FF. The write returns the expected PSLVERR,
+// and cmm_gain_cfg_error tells whether it raised CFG_ERROR. The read of a
+// transfer completing at edge `done` returns 1 when the value is known.
+int     cmm_gain_mapped(int addr);
+int     cmm_gain_write(int addr, uint32_t data, int strb, int64_t edge, int idle);
+int     cmm_gain_cfg_error(void);
+int     cmm_gain_read(int addr, int64_t done, uint32_t *data);
+
+// GAIN_LIMIT cause cleared by an IRQ_STATUS write completing at edge `edge`.
+// Returns 1 when a limit bit set at that edge or later, by a decision with
+// t_d up to `known`, raises it again.
+int     cmm_gain_irq_clear(int64_t edge, int64_t known);
+
+// ============================================================================
+// Top-level tests
+// ============================================================================
+// State of channel `ch` after every decision with t_d up to the edge last
+// given to the model and every write given so far: G, A and the limit bit.
+void cm_model_gain_state(int ch, int *gain, int *accum, int *limit_flag);
+
+// Up and down steps of channel `ch` since reset, by decisions with t_d up to
+// the edge last given.
+void cm_model_gain_step_count(int ch, int *up, int *down);
+
+// Last step of channel `ch` that the model knows, also one whose t_d is
+// still ahead of the edge last given, with its direction (1 up, -1 down).
+// *decide is -1 and *direction 0 before the first step.
+void cm_model_gain_last_step(int ch, int64_t *decide, int *direction);
+
 #ifdef __cplusplus
 }
 #endif

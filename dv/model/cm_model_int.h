@@ -99,6 +99,8 @@ typedef struct {
   int64_t port_edge;
   int64_t slot_edge;
   int64_t hold_edge;
+  int     energy_shift;
+  int     energy_offset;
 } cmm_pulse_t;
 
 typedef struct {
@@ -206,5 +208,8 @@ void     cmm_decide(const int *features, int ch, int bank, cmm_decision_t *decis
 
 int64_t cmm_floor_shift(int64_t value, int shift);
 int32_t cmm_sat21(int64_t value);
+
+// Feature 6 from feature 1 and the live gain, computed when the pulse issues
+int32_t cmm_energy(int32_t long_sum, int gain, int shift, int offset);
 
 #endif

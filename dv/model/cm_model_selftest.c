@@ -612,7 +612,7 @@ static void case_class_registers(void) {
 
   cm_model_reset();
   cm_model_apb_read(0x004, &value);
-  CHECK_EQ("VERSION", value, 0x00050000);
+  CHECK_EQ("VERSION", value, 0x00060000);
   for (bank = 0; bank < 2; bank++) {
     cm_model_apb_write(0x068, (uint32_t)bank, 0xF, 0, 1);
     cm_model_apb_read(0x07C, &value);
@@ -984,7 +984,7 @@ static void case_msr_reset(void) {
   CHECK_EQ("read 0x0202 unaligned", cm_model_apb_read_error(0x202, 1), 1);
   CHECK_EQ("IRQ_ENABLE write of every bit", cm_model_apb_write(0x034, 0xFFFFFFFF, 0xF, 0, 1), 0);
   cm_model_apb_read(0x034, &value);
-  CHECK_EQ("IRQ_ENABLE has MSR_DONE at bit 14", value, 0x7FFF);
+  CHECK_EQ("IRQ_ENABLE has GAIN_LIMIT at bit 15", value, 0xFFFF);
 
   // Refusals of the sweep and read-only addresses
   CHECK_EQ("START over edges 78 to 79 refused", msr_write(0x200, 1, 0xF, 79), 1);

@@ -52,6 +52,15 @@ package cm_tb_pkg;
   import "DPI-C" function int cm_model_strobe_fine(input int ch, input longint edge_k, output int fine);
 
   // ==========================================================================
+  // Gain tracking model
+  // ==========================================================================
+  import "DPI-C" function void cm_model_gain_state(
+    input int ch, output int gain, output int accum, output int limit_flag);
+  import "DPI-C" function void cm_model_gain_step_count(input int ch, output int up, output int down);
+  import "DPI-C" function void cm_model_gain_last_step(
+    input int ch, output longint t_d, output int direction);
+
+  // ==========================================================================
   // Multiplicity analyzer model
   // ==========================================================================
   import "DPI-C" function void cm_msr_edge(
