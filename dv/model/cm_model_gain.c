@@ -158,6 +158,7 @@ void cm_gain_unit_state(int ch, int *gain, int *accum) {
 // ============================================================================
 #define GAIN_HISTORY  64
 #define GAIN_PAST     (INT64_MIN / 4)
+#define GAIN_NO_LIMIT (INT64_MIN / 2)
 
 // Register offsets
 enum {
@@ -296,7 +297,7 @@ void cmm_gain_reset(void) {
   block.now         = -1;
   block.last_decide = GAIN_PAST;
   for (ch = 0; ch < CMM_GAIN_CHANNELS; ch++) {
-    block.chan[ch].limit_dropped = GAIN_PAST;
+    block.chan[ch].limit_dropped = GAIN_NO_LIMIT;
     block.chan[ch].limit_clear   = GAIN_PAST;
     block.chan[ch].step_decide   = -1;
     entry_push(ch, GAIN_PAST, 1, 0, 0);
