@@ -743,7 +743,7 @@ module cm_tb_test
                                       'h08401008, 'h80001810, 'h00080100, 0, 0, 'h003F0249,
                                       0, 0, 0, 0};
     cm_tb.u_apb.read_expect(REG_ID, 'h43505344, "ID");
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h00050000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h00060000, "VERSION");
     cm_tb.u_apb.read_expect(REG_CTRL, 0, "CTRL");
     cm_tb.u_apb.read_expect(REG_STATUS, 1 << STATUS_IDLE, "STATUS after the reset sweep");
     cm_tb.u_apb.read_expect(REG_LATENCY, 1024, "LATENCY");

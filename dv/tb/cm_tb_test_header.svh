@@ -202,7 +202,7 @@
 
     // Global registers
     spec_register("CM_ID", HEADER_GLOBAL, 'h000, 'h4350_5344, "CM_ID_VALUE");
-    spec_register("CM_VERSION", HEADER_GLOBAL, 'h004, 'h0005_0000, "CM_VERSION_VALUE");
+    spec_register("CM_VERSION", HEADER_GLOBAL, 'h004, 'h0006_0000, "CM_VERSION_VALUE");
     spec_register("CM_CTRL", HEADER_GLOBAL, 'h008, 0);
     spec_register("CM_STATUS", HEADER_GLOBAL, 'h00C, 'h1);
     spec_register("CM_LATENCY", HEADER_GLOBAL, 'h010, 1024, "CM_LATENCY_RESET");

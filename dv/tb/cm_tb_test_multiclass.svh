@@ -117,7 +117,7 @@
     class_page_reset();
     regs_accepted = 0;
     regs_refused  = 0;
-    regs_check(REG_VERSION, 'h0005_0000, "VERSION");
+    regs_check(REG_VERSION, 'h0006_0000, "VERSION");
     for (int bank = 0; bank < NUM_BANKS; bank++) classes_idle(bank);
     cm_tb.u_apb.write(REG_BANK_SEL, 0);
     class_page_expect(0, "bank 0 after bank 1 was written");

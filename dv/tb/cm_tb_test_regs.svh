@@ -131,7 +131,7 @@
     // Read-only registers refuse writes and keep their value
     foreach (read_only[index]) regs_write(read_only[index], 'hFFFF_FFFF, 'hF, 1'b1, 1'b1, "read-only");
     regs_check(REG_ID, 'h4350_5344, "ID after a write");
-    regs_check(REG_VERSION, 'h0005_0000, "VERSION after a write");
+    regs_check(REG_VERSION, 'h0006_0000, "VERSION after a write");
     regs_check(REG_BANK_STATUS, 'h10, "BANK_STATUS after a write");
 
     // Counters take any write as a clear

@@ -1611,7 +1611,7 @@
 
   task automatic tof_reset_values(input string label);
     int unsigned value;
-    cm_tb.u_apb.read_expect(REG_VERSION, 'h0005_0000, "VERSION");
+    cm_tb.u_apb.read_expect(REG_VERSION, 'h0006_0000, "VERSION");
     tof_read(REG_TOF_CTRL, {label, " reset value"}, value);
     tb_reads_checked++;
     if (value != 0) tb_error($sformatf("%s: TOF_CTRL reads 0x%08h after reset", label, value));
