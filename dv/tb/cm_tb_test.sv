@@ -785,7 +785,7 @@ module cm_tb_test
   endtask
 
   task automatic refused_accesses();
-    int unsigned unmapped[6] = '{'h008C, 'h0180, 'h021C, 'h0C28, 'h8000 + 'hFC, 'h8000 + 'h180};
+    int unsigned unmapped[6] = '{'h008C, 'h019C, 'h021C, 'h0C28, 'h8000 + 'hFC, 'h8000 + 'h180};
     // Unmapped reads and writes
     foreach (unmapped[index]) begin
       cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);

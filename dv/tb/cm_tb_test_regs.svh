@@ -477,7 +477,7 @@
   // ==========================================================================
   task automatic regs_windows();
     int unaligned[8] = '{'h0001, 'h000A, 'h0103, 'h0402, 'h0433, 'h4002, 'h8001, 'h8103};
-    int unmapped[9] = '{'h008C, 'h0090, 'h00FC, 'h0180, 'h03FC, 'h0C28, 'h3FFC, 'h80FC, 'hFFFC};
+    int unmapped[9] = '{'h008C, 'h0090, 'h00FC, 'h019C, 'h03FC, 'h0C28, 'h3FFC, 'h80FC, 'hFFFC};
     int node;
     int leaf;
     node = MODEL_WINDOW + 5 * MODEL_TREE_STRIDE + 4 * 10;
