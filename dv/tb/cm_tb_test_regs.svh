@@ -198,7 +198,7 @@
       regs_check(REG_SYNC_HI, strobe_merge(hi, value, strb) & 'hFFFF, "SYNC_HI");
     end
     regs_write(REG_IRQ_ENABLE, 'hFFFF_FFFF, 'hF, 1'b1, 1'b0, "IRQ_ENABLE");
-    regs_check(REG_IRQ_ENABLE, 'h7FFF, "IRQ_ENABLE");
+    regs_check(REG_IRQ_ENABLE, 'hFFFF, "IRQ_ENABLE");
     regs_write(REG_IRQ_ENABLE, 0, 'h2, 1'b1, 1'b0, "IRQ_ENABLE byte 1");
     regs_check(REG_IRQ_ENABLE, 'h00FF, "IRQ_ENABLE byte 1");
     regs_write(REG_IRQ_ENABLE, 0, 'hF, 1'b1, 1'b0, "IRQ_ENABLE 0");
