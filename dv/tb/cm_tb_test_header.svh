@@ -132,6 +132,8 @@
   localparam int HEADER_RING    = 1;
   localparam int HEADER_CHANNEL = 2;
   localparam int HEADER_TOF     = 3;
+  localparam int HEADER_GAIN    = 4;
+  localparam int HEADER_LIVE    = 5;
 
   localparam int HEADER_EXACT     = 0;
   localparam int HEADER_TIMESTAMP = 1;
@@ -251,8 +253,8 @@
     spec_field("", "CM_SYNC_LO", 0, 32, 0, 1'b1);
     spec_field("CM_SYNC_HI", "CM_SYNC_HI", 0, 16, 0, 1'b1);
     spec_field("CM_TS_HI", "CM_TS_HI", 0, 16, 0, 1'b0);
-    spec_field("CM_IRQ_ALL", "CM_IRQ_STATUS", 0, 15, 0, 1'b0, 1'b1);
-    spec_field("CM_IRQ_ALL", "CM_IRQ_ENABLE", 0, 15, 0, 1'b1, 1'b1);
+    spec_field("CM_IRQ_ALL", "CM_IRQ_STATUS", 0, 16, 0, 1'b0, 1'b1);
+    spec_field("CM_IRQ_ALL", "CM_IRQ_ENABLE", 0, 16, 0, 1'b1, 1'b1);
     spec_field("CM_WAIT_MAX", "CM_WAIT_MAX", 0, 16, 0, 1'b0);
     spec_field("CM_HIST_CTRL_CLEAR", "CM_HIST_CTRL", 0, 1, 0, 1'b0);
     spec_field("CM_HIST_CTRL_BANK", "CM_HIST_CTRL", 4, 1, 0, 1'b1);
@@ -389,6 +391,8 @@
     spec_field("CM_CH_SCORE_THRESHOLD", "CM_CH_SCORE_THRESHOLD", 0, 24, 0, 1'b1);
     spec_field("CM_CH_SINKS", "CM_CH_SINKS", 0, 12, 'h249, 1'b1, 1'b1);
     spec_field("CM_CH_CAPTURE_LEN", "CM_CH_SINKS", 16, 8, 'h3F, 1'b1);
+
+    spec_map_gain();
   endfunction
 
   function automatic int spec_register_index(string name);
@@ -404,6 +408,7 @@
       HEADER_RING:    return 2;
       HEADER_CHANNEL: return NUM_CHANNELS;
       HEADER_TOF:     return 8;
+      HEADER_LIVE:    return NUM_CHANNELS;
       default:        return 1;
     endcase
   endfunction
@@ -414,6 +419,7 @@
       HEADER_RING:    return 'h100 + 'h40 * number + entry.offset;
       HEADER_CHANNEL: return 'h400 + 'h40 * number + entry.offset;
       HEADER_TOF:     return entry.offset + 8 * number;
+      HEADER_LIVE:    return entry.offset + 4 * number;
       default:        return entry.offset;
     endcase
   endfunction
@@ -428,6 +434,7 @@
       end
       HEADER_CHANNEL: return int'(hdr_apply32("CM_CH_REG", number, hdr32(entry.name)));
       HEADER_TOF:     return int'(hdr_apply32(entry.name, number));
+      HEADER_LIVE:    return int'(hdr_apply32(entry.name, number));
       default:        return int'(hdr32(entry.name));
     endcase
   endfunction
@@ -465,7 +472,7 @@
     foreach (header_registers[index]) begin
       header_register_t entry;
       entry = header_registers[index];
-      if (entry.group != HEADER_TOF) header_expect(entry.name, longint'(entry.offset));
+      if (entry.group != HEADER_TOF && entry.group != HEADER_LIVE) header_expect(entry.name, longint'(entry.offset));
       if (entry.reset_macro == "CM_TOF_SLOT_RESET") begin
         for (int s = 0; s < 8; s += 3) header_expect_apply(entry.reset_macro, s, 0, entry.reset + 'h22 * s);
         header_expect_apply(entry.reset_macro, 7, 0, entry.reset + 'h22 * 7);
@@ -535,9 +542,10 @@
     header_expect("CM_IRQ_LOSS", 12);
     header_expect("CM_IRQ_BANK_DRAINED", 13);
     header_expect("CM_IRQ_MSR_DONE", 14);
-    header_expect("CM_IRQ_COUNT", 15);
-    for (int cause = 0; cause < 15; cause += 7) header_expect_apply("CM_IRQ_BIT", cause, 0, longint'(1) << cause);
-    header_expect_apply("CM_IRQ_BIT", 14, 0, longint'(1) << 14);
+    header_expect("CM_IRQ_GAIN_LIMIT", 15);
+    header_expect("CM_IRQ_COUNT", 16);
+    for (int cause = 0; cause < 16; cause += 7) header_expect_apply("CM_IRQ_BIT", cause, 0, longint'(1) << cause);
+    header_expect_apply("CM_IRQ_BIT", 15, 0, longint'(1) << 15);
 
     // Decision classes and sinks of sections 8.1 and 11
     header_expect("CM_CLASS_GAMMA", 0);
@@ -1003,6 +1011,8 @@
     foreach (header_registers[index]) begin
       header_register_t entry;
       entry = header_registers[index];
+      // The gain registers are written with values in range only, by header_gain_writes
+      if (entry.group == HEADER_GAIN || entry.group == HEADER_LIVE) continue;
       for (int number = 0; number < spec_instances(entry); number++) begin
         foreach (header_fields[field]) begin
           if (header_fields[field].register_name != entry.name || !header_fields[field].writable) continue;
@@ -1116,11 +1126,11 @@
   endtask
 
   task automatic header_interrupts();
-    string       causes[15] = '{"CM_IRQ_CFG_ERROR", "CM_IRQ_OVERRUN", "CM_IRQ_UNDERRUN", "CM_IRQ_LATE",
+    string       causes[16] = '{"CM_IRQ_CFG_ERROR", "CM_IRQ_OVERRUN", "CM_IRQ_UNDERRUN", "CM_IRQ_LATE",
                                 "CM_IRQ_EVENT_WATERMARK", "CM_IRQ_EVENT_ERROR", "CM_IRQ_EVENT_DROP",
                                 "CM_IRQ_WAVE_WATERMARK", "CM_IRQ_WAVE_ERROR", "CM_IRQ_WAVE_DROP",
                                 "CM_IRQ_FAB_DROP", "CM_IRQ_HIST_DROP", "CM_IRQ_LOSS", "CM_IRQ_BANK_DRAINED",
-                                "CM_IRQ_MSR_DONE"};
+                                "CM_IRQ_MSR_DONE", "CM_IRQ_GAIN_LIMIT"};
     int unsigned value;
     int unsigned every;
     int unsigned cfg_error;
@@ -1136,7 +1146,7 @@
     for (int cause = 0; cause < int'(hdr32("CM_IRQ_COUNT")); cause++) every |= hdr_apply32("CM_IRQ_BIT", cause);
     header_write(hdr32("CM_IRQ_ENABLE"), every, 1'b0, 1'b1, "IRQ_ENABLE, every cause");
     header_read(hdr32("CM_IRQ_ENABLE"), value, "IRQ_ENABLE");
-    if (value != 'h7FFF) header_fault("CM_IRQ_COUNT", "IRQ_ENABLE with every cause below the count", 'h7FFF, value);
+    if (value != 'hFFFF) header_fault("CM_IRQ_COUNT", "IRQ_ENABLE with every cause below the count", 'hFFFF, value);
     header_write(hdr32("CM_IRQ_ENABLE"), 0, 1'b0, 1'b1, "IRQ_ENABLE 0");
 
     // CFG_ERROR from a refused slot write, on irq_o and cleared by a one
@@ -2000,6 +2010,8 @@
     end
   end
 
+  `include "cm_tb_test_header_gain.svh"
+
   task automatic register_header();
     header_faults      = 0;
     header_compares    = 0;
@@ -2014,10 +2026,12 @@
     header_static_map();
     header_static_constants();
     header_static_windows();
+    header_gain_static();
 
     // Header against the block
     header_run_step(HEADER_STEP_RESET);
     header_run_step(HEADER_STEP_FIELDS);
+    header_run_step(HEADER_STEP_GAIN);
     header_run_step(HEADER_STEP_CONTROLS);
     header_run_step(HEADER_STEP_UNITS);
     header_run_step(HEADER_STEP_WINDOWS);
