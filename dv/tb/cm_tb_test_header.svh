@@ -2005,7 +2005,9 @@
   initial begin : p_header_run
     forever begin
       wait (header_step == HEADER_STEP_RUN);
+      header_gain_track();
       header_pulse_run();
+      header_gain_limits();
       header_step = HEADER_STEP_NONE;
     end
   end

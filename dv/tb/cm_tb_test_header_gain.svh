@@ -268,6 +268,87 @@
   endtask
 
   // ==========================================================================
+  // Limit flags in a run
+  // ==========================================================================
+  // Channels 0 and 1 tracked with M = 0 and K = a = b = 1, so that every
+  // gamma in the windows steps and is stopped by a bound while G stays at
+  // G_0 and the run's energies do not change
+  task automatic header_gain_track();
+    header_write(hdr32("CM_GAIN_LIMIT"), hdr32("CM_GAIN_LIMIT_FLAGS_MASK"), 1'b0, 1'b1, "GAIN_LIMIT cleared");
+    header_write(hdr32("CM_IRQ_STATUS"), hdr_apply32("CM_IRQ_BIT", hdr32("CM_IRQ_GAIN_LIMIT")), 1'b0, 1'b1,
+                 "IRQ_STATUS GAIN_LIMIT cleared");
+    header_gain_set("CM_GAIN_EDGE", header_field_word("CM_GAIN_EDGE", 0), "GAIN_EDGE = 0");
+    header_gain_set("CM_GAIN_HALF", header_field_word("CM_GAIN_HALF", hdr32("CM_GAIN_ENERGY_MAX")),
+                    "GAIN_HALF at CM_GAIN_ENERGY_MAX");
+    header_gain_set("CM_GAIN_THRESHOLD", header_field_word("CM_GAIN_THRESHOLD", 1), "GAIN_THRESHOLD = 1");
+    header_gain_set("CM_GAIN_STEP", header_field_word("CM_GAIN_STEP_STEP", 1) | header_field_word("CM_GAIN_STEP_LIMIT", 0),
+                    "GAIN_STEP with M = 0");
+    header_gain_set("CM_GAIN_CTRL", header_field_word("CM_GAIN_CTRL_ENABLE", 'h3), "GAIN_CTRL channels 0 and 1");
+  endtask
+
+  // Flags expected from the gamma records of the run, then cleared by a one
+  task automatic header_gain_limits();
+    int unsigned expected;
+    int unsigned seen;
+    int unsigned cause;
+    int          edge_energy;
+    int          half_width;
+    int          gammas;
+    header_wait_idle(4000, "gain limit flags");
+    edge_energy = gain_signed21(header_gain_words["CM_GAIN_EDGE"]);
+    half_width  = int'(header_gain_words["CM_GAIN_HALF"] & 'h1F_FFFF);
+    expected    = 0;
+    gammas      = 0;
+    foreach (cm_tb.u_ring.kept[index]) begin
+      logic [EVENT_WORDS-1:0][AXI_DATA_W-1:0] entry;
+      longint energy;
+      int     channel;
+      entry   = cm_tb.u_ring.kept[index];
+      energy  = header_feature(entry, 6);
+      channel = int'(entry[0][3:0]);
+      if (entry[0][5:4] != 2'(hdr32("CM_CLASS_GAMMA"))) continue;
+      if (energy < edge_energy - half_width || energy >= edge_energy + half_width) continue;
+      gammas++;
+      expected |= 32'h1 << channel;
+    end
+    if (gammas == 0) tb_error("register_header: no gamma in the gain windows, so no limit flag can be checked");
+
+    header_read(hdr32("CM_GAIN_LIMIT"), seen, "GAIN_LIMIT after the run");
+    header_field_expect("CM_GAIN_LIMIT_FLAGS", seen, expected, "GAIN_LIMIT after gammas stopped by M = 0");
+    cause = hdr_apply32("CM_IRQ_BIT", hdr32("CM_IRQ_GAIN_LIMIT"));
+    header_read(hdr32("CM_IRQ_STATUS"), seen, "IRQ_STATUS after the run");
+    header_port_checks++;
+    if ((seen & cause) != (expected != 0 ? 32'h1 << 15 : 0)) begin
+      header_fault("CM_IRQ_GAIN_LIMIT", "IRQ_STATUS after gammas stopped by M = 0", expected != 0 ? 32'h1 << 15 : 0,
+                   seen & cause);
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      header_read(hdr_apply32("CM_GAIN_LIVE", ch), seen, "GAIN_LIVE after the run");
+      header_field_expect("CM_GAIN_LIVE_GAIN", seen, header_field_of("CM_CH_ENERGY_GAIN", hdr32("CM_CH_ENERGY_RESET")),
+                          $sformatf("GAIN_LIVE of channel %0d held at G_0 by M = 0", ch));
+      header_field_expect("CM_GAIN_LIVE_ACCUM", seen, 0, $sformatf("GAIN_LIVE of channel %0d with K = 1", ch));
+    end
+
+    // Write-one clears
+    header_write(hdr32("CM_GAIN_LIMIT"), header_field_word("CM_GAIN_LIMIT_FLAGS", expected), 1'b0, 1'b1,
+                 "GAIN_LIMIT flags cleared");
+    header_read(hdr32("CM_GAIN_LIMIT"), seen, "GAIN_LIMIT after its clear");
+    header_field_expect("CM_GAIN_LIMIT_FLAGS", seen, 0, "GAIN_LIMIT after writing its set flags");
+    header_write(hdr32("CM_IRQ_STATUS"), cause, 1'b0, 1'b1, "IRQ_STATUS GAIN_LIMIT cleared");
+    header_read(hdr32("CM_IRQ_STATUS"), seen, "IRQ_STATUS after its clear");
+    header_port_checks++;
+    if ((seen & cause) != 0) header_fault("CM_IRQ_GAIN_LIMIT", "IRQ_STATUS after writing its bit", 0, seen & cause);
+    tb_note($sformatf("register_header: %0d gammas in the gain windows, GAIN_LIMIT flags 0x%04h", gammas, expected));
+
+    // Settings back to their reset values, K after the weights' rule allows it
+    header_gain_set("CM_GAIN_CTRL", hdr32("CM_GAIN_CTRL_RESET"), "GAIN_CTRL restored");
+    header_gain_set("CM_GAIN_STEP", hdr32("CM_GAIN_STEP_RESET"), "GAIN_STEP restored");
+    header_gain_set("CM_GAIN_THRESHOLD", hdr32("CM_GAIN_THRESHOLD_RESET"), "GAIN_THRESHOLD restored");
+    header_gain_set("CM_GAIN_HALF", hdr32("CM_GAIN_HALF_RESET"), "GAIN_HALF restored");
+    header_gain_set("CM_GAIN_EDGE", hdr32("CM_GAIN_EDGE_RESET"), "GAIN_EDGE restored");
+  endtask
+
+  // ==========================================================================
   // Step
   // ==========================================================================
   localparam int HEADER_STEP_GAIN = 7;
