@@ -1,0 +1,1455 @@
+// ============================================================================
+// tb_cm_gain.sv : gain tracking unit test against the model
+// ============================================================================
+
+module tb_cm_gain;
+
+  import cm_pkg::*;
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  import "DPI-C" function void cm_gain_unit_reset();
+  import "DPI-C" function void cm_gain_unit_config(
+    input int enable_mask,
+    input int edge_energy,
+    input int half_width,
+    input int low_weight,
+    input int high_weight,
+    input int threshold,
+    input int step,
+    input int limit
+  );
+  import "DPI-C" function void cm_gain_unit_base(
+    input int ch,
+    input int base
+  );
+  import "DPI-C" function void cm_gain_unit_command(
+    input int reload_mask,
+    input int clear_mask
+  );
+  import "DPI-C" function int cm_gain_unit_decision(
+    input int ch,
+    input int class_id,
+    input int energy
+  );
+  import "DPI-C" function void cm_gain_unit_state(
+    input  int ch,
+    output int gain,
+    output int accum
+  );
+
+  localparam int unsigned NUM_CHAN = NUM_CHANNELS;
+  localparam int CHANNELS = int'(NUM_CHAN);
+
+  // Port timing, in edges after the decision's edge t_d. The engine loads
+  // its decision register at t_d, so the record is sampled at t_d + 1.
+  localparam longint SAMPLE_LAG = 1;
+  localparam longint ACCUM_LAG = 3;
+  localparam longint GAIN_LAG = 4;
+  localparam longint LIMIT_LAG = 4;
+  localparam longint BUSY_FIRST = 1;
+  localparam longint BUSY_LAST = 4;
+  localparam longint RING = 16;
+
+  // Ranges of the settings
+  localparam int ENERGY_MIN = -(1 << 20);
+  localparam int ENERGY_MAX = (1 << 20) - 1;
+  localparam int HALF_MAX = (1 << 20) - 1;
+  localparam int WEIGHT_MAX = 255;
+  localparam int THRESHOLD_MAX = 32767;
+  localparam int VALUE_MAX = 65535;
+  localparam int RESET_GAIN = 256;
+  localparam int ALL_CHANNELS = (1 << CHANNELS) - 1;
+
+  // Channel patterns of a stream
+  localparam int ANY = 0;
+  localparam int SAME = 1;
+  localparam int ALTERNATE = 2;
+
+  // Energy choices
+  localparam int NEAR = 0;
+  localparam int LOW = 1;
+  localparam int HIGH = 2;
+  localparam int ENDS = 3;
+
+  localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic                                           clk;
+  logic                                           rst_n;
+  decision_t                                      decision;
+  logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] base;
+  gain_cfg_t                                      cfg;
+  gain_command_t                                  command;
+  logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] gain;
+  logic          [NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] accum;
+  logic          [NUM_CHAN-1:0]                   limit;
+  logic                                           busy;
+
+  cm_gain #(
+      .NUM_CHAN(NUM_CHAN)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .tree_gain_decision_i(decision),
+      .regs_gain_base_i    (base),
+      .regs_gain_cfg_i     (cfg),
+      .regs_gain_command_i (command),
+      .gain_all_gain_o     (gain),
+      .gain_regs_accum_o   (accum),
+      .gain_regs_limit_o   (limit),
+      .gain_regs_busy_o    (busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Bench state
+  // ==========================================================================
+  // A decision between its edge and its last effect
+  typedef struct {
+    longint at;
+    int     channel;
+    int     class_id;
+    int     energy;
+    int     gain;
+    bit     limit;
+  } flight_t;
+
+  flight_t     ring             [int'(RING)];
+  longint      edge_count;
+  bit          trace;
+  int unsigned errors;
+  int unsigned model_errors;
+  int unsigned bench_errors;
+
+  // Expected outputs and the settings seen at the last edge
+  int          expected_gain    [  NUM_CHAN];
+  int          expected_accum   [  NUM_CHAN];
+  gain_cfg_t   seen_cfg;
+  int          seen_base        [  NUM_CHAN];
+
+  // Last decision of each channel, for reports
+  longint      last_at          [  NUM_CHAN];
+  int          last_class       [  NUM_CHAN];
+  int          last_energy      [  NUM_CHAN];
+  longint      last_step_at     [  NUM_CHAN];
+  longint      previous_at;
+  int          previous_channel;
+
+  // Bench loop
+  gain_cfg_t   shadow_cfg;
+  int          shadow_base      [  NUM_CHAN];
+  int          shadow_gain      [  NUM_CHAN];
+  int          shadow_accum     [  NUM_CHAN];
+
+  // Counts
+  int unsigned decisions;
+  int unsigned counted;
+  int unsigned steps_up;
+  int unsigned steps_down;
+  int unsigned limit_events;
+  int unsigned limits_stopped;
+  int unsigned limits_cut;
+  int unsigned exact_threshold;
+  int unsigned adjacent_same;
+  int unsigned adjacent_steps;
+  int unsigned outside_steps;
+  int unsigned comparisons;
+  int unsigned gain_mismatches;
+  int unsigned accum_mismatches;
+  int unsigned limit_mismatches;
+  int unsigned busy_mismatches;
+  int unsigned busy_high;
+  int unsigned busy_low;
+  int unsigned commands;
+  int unsigned far_clears;
+  int unsigned configs;
+  int unsigned resets;
+  int unsigned flight_resets;
+  int unsigned edge_hits        [         8];
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) begin
+        $display("TEST FAILED at edge %0d: %s", edge_count, message);
+      end
+    end
+  endfunction
+
+  function automatic void fail(input string message);
+    check(1'b0, message);
+  endfunction
+
+  function automatic void model_fail(input string message);
+    model_errors++;
+    fail({"model and bench disagree: ", message});
+  endfunction
+
+  // The stimulus broke a rule of the port contract
+  function automatic void bench_fail(input string message);
+    bench_errors++;
+    fail({"stimulus: ", message});
+  endfunction
+
+  function automatic string last_text(input int ch);
+    if (last_at[ch] < 0) begin
+      return "no decision since reset";
+    end
+    return $sformatf(
+        "last decision t_d %0d, class %0d, energy %0d", last_at[ch], last_class[ch], last_energy[ch]
+    );
+  endfunction
+
+  function automatic string cfg_text(input gain_cfg_t value);
+    return $sformatf(
+        "enable %04h E_c %0d H %0d a %0d b %0d K %0d S %0d M %0d",
+        value.enable,
+        $signed(
+            value.edge_energy
+        ),
+        value.half_width,
+        value.low_weight,
+        value.high_weight,
+        value.threshold,
+        value.step,
+        value.limit
+    );
+  endfunction
+
+  // ==========================================================================
+  // Bench loop
+  // ==========================================================================
+  function automatic void shadow_reset();
+    for (int c = 0; c < CHANNELS; c++) begin
+      shadow_gain[c]  = RESET_GAIN;
+      shadow_accum[c] = 0;
+    end
+  endfunction
+
+  function automatic int larger(input int x, input int y);
+    return (x > y) ? x : y;
+  endfunction
+
+  function automatic int smaller(input int x, input int y);
+    return (x < y) ? x : y;
+  endfunction
+
+  // Returns the limit flag of one decision, and counts what it did
+  function automatic bit shadow_decide(input int ch, input int class_id, input int energy,
+                                       input longint at_edge);
+    int edge_energy;
+    int half;
+    int threshold;
+    int sum;
+    int step;
+    int bound_low;
+    int bound_high;
+    int value;
+    bit limit_flag;
+    bit outside;
+    edge_energy = int'($signed(shadow_cfg.edge_energy));
+    half        = int'(shadow_cfg.half_width);
+    threshold   = int'(shadow_cfg.threshold);
+    step        = int'(shadow_cfg.step);
+
+    // Counted gammas and their window
+    if (class_id != int'(CLASS_GAMMA) || !shadow_cfg.enable[ch]) begin
+      return 1'b0;
+    end
+    if (energy >= edge_energy - half && energy < edge_energy) begin
+      sum = shadow_accum[ch] + int'(shadow_cfg.low_weight);
+    end else if (energy >= edge_energy && energy < edge_energy + half) begin
+      sum = shadow_accum[ch] - int'(shadow_cfg.high_weight);
+    end else begin
+      return 1'b0;
+    end
+    counted++;
+    if (sum == threshold || sum == -threshold) begin
+      exact_threshold++;
+    end
+
+    // Accumulator and step
+    limit_flag = 1'b0;
+    value      = shadow_gain[ch];
+    bound_low  = larger(shadow_base[ch] - int'(shadow_cfg.limit), 0);
+    bound_high = smaller(shadow_base[ch] + int'(shadow_cfg.limit), VALUE_MAX);
+    outside    = value < bound_low || value > bound_high;
+    if (sum >= threshold) begin
+      shadow_accum[ch] = sum - threshold;
+      steps_up++;
+      if (value < bound_high) begin
+        limit_flag = value + step > bound_high;
+        value      = smaller(value + step, bound_high);
+        limits_cut += limit_flag;
+      end else begin
+        limit_flag = 1'b1;
+        limits_stopped++;
+      end
+    end else if (sum <= -threshold) begin
+      shadow_accum[ch] = sum + threshold;
+      steps_down++;
+      if (value > bound_low) begin
+        limit_flag = value - step < bound_low;
+        value      = larger(value - step, bound_low);
+        limits_cut += limit_flag;
+      end else begin
+        limit_flag = 1'b1;
+        limits_stopped++;
+      end
+    end else begin
+      shadow_accum[ch] = sum;
+      return 1'b0;
+    end
+
+    // Counts of the step
+    outside_steps += outside;
+    if (last_step_at[ch] == at_edge - 1) begin
+      adjacent_steps++;
+    end
+    last_step_at[ch] = at_edge;
+    shadow_gain[ch]  = value;
+    limit_events += limit_flag;
+    return limit_flag;
+  endfunction
+
+  function automatic void shadow_command(input int reload, input int clear);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (reload[c]) begin
+        shadow_gain[c]  = shadow_base[c];
+        shadow_accum[c] = 0;
+      end
+      if (clear[c]) begin
+        shadow_accum[c] = 0;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Model
+  // ==========================================================================
+  function automatic void send_config(input gain_cfg_t value);
+    cm_gain_unit_config(int'(value.enable), int'($signed(value.edge_energy)),
+                        int'(value.half_width), int'(value.low_weight), int'(value.high_weight),
+                        int'(value.threshold), int'(value.step), int'(value.limit));
+    shadow_cfg = value;
+    seen_cfg   = value;
+  endfunction
+
+  function automatic void send_base(input int ch, input int value);
+    cm_gain_unit_base(ch, value);
+    shadow_base[ch] = value;
+    seen_base[ch]   = value;
+  endfunction
+
+  // Model state of every channel against the bench's, taken as expected
+  function automatic void refresh_expected();
+    int model_gain;
+    int model_accum;
+    for (int c = 0; c < CHANNELS; c++) begin
+      cm_gain_unit_state(c, model_gain, model_accum);
+      if (model_gain != shadow_gain[c] || model_accum != shadow_accum[c]) begin
+        model_fail($sformatf(
+                   "channel %0d G %0d A %0d, bench G %0d A %0d",
+                   c,
+                   model_gain,
+                   model_accum,
+                   shadow_gain[c],
+                   shadow_accum[c]
+                   ));
+      end
+      expected_gain[c]  = model_gain;
+      expected_accum[c] = model_accum;
+    end
+  endfunction
+
+  function automatic void enter_reset();
+    cm_gain_unit_reset();
+    send_config(cfg);
+    for (int c = 0; c < CHANNELS; c++) begin
+      send_base(c, int'(base[c]));
+      last_at[c]      = -1;
+      last_step_at[c] = -8;
+    end
+    shadow_reset();
+    for (int i = 0; i < int'(RING); i++) begin
+      ring[i].at = -1;
+    end
+    previous_at = -8;
+    refresh_expected();
+    for (int c = 0; c < CHANNELS; c++) begin
+      check(expected_gain[c] == RESET_GAIN && expected_accum[c] == 0, $sformatf(
+            "model reset leaves channel %0d at G %0d A %0d", c, expected_gain[c], expected_accum[c]
+            ));
+    end
+  endfunction
+
+  function automatic int ring_slot(input longint at_edge);
+    int slot;
+    if (at_edge < 0) begin
+      return -1;
+    end
+    slot = int'(at_edge % RING);
+    return (ring[slot].at == at_edge) ? slot : -1;
+  endfunction
+
+  // Some decision is still in the pipeline at edge at_edge
+  function automatic bit in_flight(input longint at_edge);
+    for (longint t = at_edge - BUSY_LAST; t <= at_edge - BUSY_FIRST; t++) begin
+      if (ring_slot(t) >= 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // One decision into the model and the bench loop
+  function automatic void apply_decision(input int slot);
+    int model_limit;
+    int model_gain;
+    int model_accum;
+    bit bench_limit;
+    int ch;
+    ch          = ring[slot].channel;
+    model_limit = cm_gain_unit_decision(ch, ring[slot].class_id, ring[slot].energy);
+    cm_gain_unit_state(ch, model_gain, model_accum);
+    bench_limit = shadow_decide(ch, ring[slot].class_id, ring[slot].energy, ring[slot].at);
+    if (model_limit != int'(bench_limit) || model_gain != shadow_gain[ch] ||
+        model_accum != shadow_accum[ch]) begin
+      model_fail($sformatf(
+                 "decision of edge %0d on channel %0d (class %0d, energy %0d): G %0d A %0d limit %0d, bench G %0d A %0d limit %0d, %s",
+                 ring[slot].at,
+                 ch,
+                 ring[slot].class_id,
+                 ring[slot].energy,
+                 model_gain,
+                 model_accum,
+                 model_limit,
+                 shadow_gain[ch],
+                 shadow_accum[ch],
+                 bench_limit,
+                 cfg_text(
+                     shadow_cfg
+                 )
+                 ));
+    end
+    expected_accum[ch] = model_accum;
+    ring[slot].gain    = model_gain;
+    ring[slot].limit   = model_limit != 0;
+  endfunction
+
+  // Settings of the edge, into the model when they change
+  function automatic void track_settings(input longint at_edge, input bit running);
+    if (cfg != seen_cfg) begin
+      if (running && in_flight(at_edge)) begin
+        bench_fail($sformatf("settings changed at edge %0d with a decision in flight", at_edge));
+      end
+      send_config(cfg);
+      configs++;
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (int'(base[c]) != seen_base[c]) begin
+        if (running && in_flight(at_edge)) begin
+          bench_fail($sformatf(
+                     "G_0 of channel %0d changed at edge %0d with a decision in flight", c, at_edge
+                     ));
+        end
+        send_base(c, int'(base[c]));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Edge by edge comparison
+  // ==========================================================================
+  function automatic void model_edge(input longint at_edge);
+    logic   [NUM_CHAN-1:0] limit_expected;
+    bit                    busy_expected;
+    int                    slot;
+    longint                decision_at;
+    int                    seen_gain;
+    int                    seen_accum;
+    int                    reload;
+    int                    clear;
+    int                    model_gain;
+    int                    model_accum;
+
+    // Record of the edge
+    if (decision.valid && at_edge >= SAMPLE_LAG) begin
+      decision_at         = at_edge - SAMPLE_LAG;
+      slot                = int'(decision_at % RING);
+      ring[slot].at       = decision_at;
+      ring[slot].channel  = int'(decision.pulse.channel);
+      ring[slot].class_id = int'(decision.class_id);
+      ring[slot].energy   = int'($signed(decision.pulse.features[FEAT_ENERGY]));
+      ring[slot].gain     = 0;
+      ring[slot].limit    = 1'b0;
+      if (previous_at == decision_at - 1 && previous_channel == ring[slot].channel) begin
+        adjacent_same++;
+      end
+      previous_at                     = decision_at;
+      previous_channel                = ring[slot].channel;
+      last_at[ring[slot].channel]     = decision_at;
+      last_class[ring[slot].channel]  = ring[slot].class_id;
+      last_energy[ring[slot].channel] = ring[slot].energy;
+      decisions++;
+    end
+
+    // A of the decision due at this edge, then G and the limit pulse
+    slot = ring_slot(at_edge - ACCUM_LAG);
+    if (slot >= 0) begin
+      apply_decision(slot);
+    end
+    slot = ring_slot(at_edge - GAIN_LAG);
+    if (slot >= 0) begin
+      expected_gain[ring[slot].channel] = ring[slot].gain;
+    end
+    limit_expected = '0;
+    slot           = ring_slot(at_edge - LIMIT_LAG);
+    if (slot >= 0 && ring[slot].limit) begin
+      limit_expected[ring[slot].channel] = 1'b1;
+    end
+    busy_expected = in_flight(at_edge);
+
+    // Outputs of the edge
+    if (trace) begin
+      $display(
+          "edge %0d: decision %0d ch %0d class %0d energy %0d, busy %0d, limit %04h, ch %0d G %0d A %0d",
+          at_edge, decision.valid, decision.pulse.channel, decision.class_id, int'($signed
+          (decision.pulse.features[FEAT_ENERGY])), busy, limit, previous_channel,
+          (previous_channel >= 0) ? int'(gain[previous_channel]) : 0,
+          (previous_channel >= 0) ? int'($signed(accum[previous_channel])) : 0);
+    end
+    if ($isunknown({gain, accum, limit, busy})) begin
+      fail($sformatf("unknown output bits: G %h A %h limit %b busy %b", gain, accum, limit, busy));
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      seen_gain  = int'(gain[c]);
+      seen_accum = int'($signed(accum[c]));
+      if (seen_gain != expected_gain[c]) begin
+        gain_mismatches++;
+        fail($sformatf(
+             "channel %0d: G expected %0d, seen %0d (%s)",
+             c,
+             expected_gain[c],
+             seen_gain,
+             last_text(
+                 c
+             )
+             ));
+      end
+      if (seen_accum != expected_accum[c]) begin
+        accum_mismatches++;
+        fail($sformatf(
+             "channel %0d: A expected %0d, seen %0d (%s)",
+             c,
+             expected_accum[c],
+             seen_accum,
+             last_text(
+                 c
+             )
+             ));
+      end
+      if (limit[c] !== limit_expected[c]) begin
+        limit_mismatches++;
+        fail($sformatf(
+             "channel %0d: limit pulse expected %0d, seen %0d (%s)",
+             c,
+             limit_expected[c],
+             limit[c],
+             last_text(
+                 c
+             )
+             ));
+      end
+      comparisons += 3;
+    end
+    if (busy !== busy_expected) begin
+      busy_mismatches++;
+      fail($sformatf(
+           "busy expected %0d, seen %0d (last decision t_d %0d)", busy_expected, busy, previous_at
+           ));
+    end
+    comparisons++;
+    if (busy_expected) begin
+      busy_high++;
+    end else begin
+      busy_low++;
+    end
+
+    // Settings and commands of the edge
+    track_settings(at_edge, 1'b1);
+    reload = int'(command.reload);
+    clear  = int'(command.clear);
+    if (reload != 0 || clear != 0) begin
+      if (in_flight(at_edge)) begin
+        bench_fail($sformatf("command at edge %0d with a decision in the pipeline", at_edge));
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        cm_gain_unit_state(c, model_gain, model_accum);
+        if ((reload[c] || clear[c]) && (model_accum >= 1000 || model_accum <= -1000)) begin
+          far_clears++;
+        end
+      end
+      cm_gain_unit_command(reload, clear);
+      shadow_command(reload, clear);
+      refresh_expected();
+      commands++;
+    end
+  endfunction
+
+  always @(negedge rst_n) begin
+    if (in_flight(edge_count + 1)) begin
+      flight_resets++;
+    end
+    enter_reset();
+  end
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (!rst_n) begin
+      if ($isunknown(
+              {gain, accum, limit, busy}
+          ) || gain != {NUM_CHAN{GAIN_VALUE_W'(RESET_GAIN)}} || accum != '0 || limit != '0 ||
+              busy) begin
+        fail($sformatf("in reset: G %h A %h limit %b busy %b", gain, accum, limit, busy));
+      end
+      track_settings(edge_count, 1'b0);
+    end else begin
+      model_edge(edge_count);
+    end
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 2);
+    fail($sformatf("watchdog after %0d cycles", WATCHDOG_CYCLES));
+    $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  function automatic int between(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  // Spread over the orders of magnitude of the range
+  function automatic int spread(input int low, input int high);
+    int width;
+    int top;
+    width = int'($urandom_range($clog2(high - low + 1)));
+    top   = low + (1 << width) - 1;
+    return between(low, (top > high) ? high : top);
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic int random_mask();
+    case ($urandom_range(
+        4
+    ))
+      0, 1:    return ALL_CHANNELS;
+      2:       return int'($urandom_range(ALL_CHANNELS)) | int'($urandom_range(ALL_CHANNELS));
+      default: return int'($urandom_range(ALL_CHANNELS));
+    endcase
+  endfunction
+
+  function automatic int random_weight();
+    case ($urandom_range(
+        9
+    ))
+      0, 1:    return 1;
+      2:       return WEIGHT_MAX;
+      default: return between(1, WEIGHT_MAX);
+    endcase
+  endfunction
+
+  function automatic int random_value();
+    case ($urandom_range(
+        9
+    ))
+      0:       return 0;
+      1:       return VALUE_MAX;
+      2, 3:    return between(0, VALUE_MAX);
+      default: return spread(0, VALUE_MAX);
+    endcase
+  endfunction
+
+  function automatic gain_cfg_t make_config(
+      input int enable, input int edge_energy, input int half, input int low_weight,
+      input int high_weight, input int threshold, input int step, input int limit_value);
+    gain_cfg_t value;
+    value.enable      = NUM_CHAN'(enable);
+    value.edge_energy = FEATURE_W'(edge_energy);
+    value.half_width  = FEATURE_W'(half);
+    value.low_weight  = GAIN_WEIGHT_W'(low_weight);
+    value.high_weight = GAIN_WEIGHT_W'(high_weight);
+    value.threshold   = GAIN_THRESHOLD_W'(threshold);
+    value.step        = GAIN_VALUE_W'(step);
+    value.limit       = GAIN_VALUE_W'(limit_value);
+    return value;
+  endfunction
+
+  // Both window ends inside the energy range
+  function automatic int random_half();
+    case ($urandom_range(
+        9
+    ))
+      0:       return 1;
+      1:       return HALF_MAX;
+      default: return spread(1, HALF_MAX);
+    endcase
+  endfunction
+
+  function automatic int random_edge(input int half);
+    case ($urandom_range(
+        9
+    ))
+      0:       return ENERGY_MIN + half;
+      1:       return ENERGY_MAX - half;
+      default: return between(ENERGY_MIN + half, ENERGY_MAX - half);
+    endcase
+  endfunction
+
+  function automatic int random_threshold(input int low_weight, input int high_weight);
+    int largest;
+    largest = larger(low_weight, high_weight);
+    case ($urandom_range(
+        3
+    ))
+      0:       return largest;
+      1:       return between(largest, smaller(largest + 16, THRESHOLD_MAX));
+      default: return spread(largest, THRESHOLD_MAX);
+    endcase
+  endfunction
+
+  function automatic gain_cfg_t random_config();
+    int half;
+    int low_weight;
+    int high_weight;
+    half        = random_half();
+    low_weight  = random_weight();
+    high_weight = random_weight();
+    return make_config(
+        random_mask(),
+        random_edge(
+            half
+        ),
+        half,
+        low_weight,
+        high_weight,
+        random_threshold(
+            low_weight, high_weight
+        ),
+        spread(
+            1, VALUE_MAX
+        ),
+        random_value()
+    );
+  endfunction
+
+  function automatic int clip(input longint energy);
+    if (energy < longint'(ENERGY_MIN)) begin
+      return ENERGY_MIN;
+    end
+    if (energy > longint'(ENERGY_MAX)) begin
+      return ENERGY_MAX;
+    end
+    return int'(energy);
+  endfunction
+
+  // Window ends of the current settings: E_c - H - 1, E_c - H, E_c - 1, E_c,
+  // E_c + H - 1 and E_c + H, then the ends of the energy range
+  function automatic longint window_point(input int index);
+    longint edge_energy;
+    longint half;
+    edge_energy = longint'($signed(cfg.edge_energy));
+    half        = longint'(cfg.half_width);
+    case (index)
+      0:       return edge_energy - half - 1;
+      1:       return edge_energy - half;
+      2:       return edge_energy - 1;
+      3:       return edge_energy;
+      4:       return edge_energy + half - 1;
+      5:       return edge_energy + half;
+      6:       return longint'(ENERGY_MIN);
+      default: return longint'(ENERGY_MAX);
+    endcase
+  endfunction
+
+  function automatic int pick_energy(input int choice);
+    longint edge_energy;
+    longint half;
+    edge_energy = longint'($signed(cfg.edge_energy));
+    half        = longint'(cfg.half_width);
+    case (choice)
+      LOW:  return clip(edge_energy - half + longint'($urandom_range(int'(half) - 1)));
+      HIGH: return clip(edge_energy + longint'($urandom_range(int'(half) - 1)));
+      ENDS: return clip(window_point($urandom_range(7)));
+      default: begin
+        case ($urandom_range(
+            19
+        ))
+          0, 1, 2, 3, 4, 5, 6: return pick_energy(LOW);
+          7, 8, 9, 10, 11, 12, 13: return pick_energy(HIGH);
+          14, 15: begin
+            return clip(window_point($urandom_range(5)) + longint'($urandom_range(4)) - 2);
+          end
+          16, 17: return clip(edge_energy - 2 * half + longint'($urandom_range(4 * int'(half))));
+          default: return between(ENERGY_MIN, ENERGY_MAX);
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic int pick_class(input int gamma_percent);
+    return chance(gamma_percent) ? int'(CLASS_GAMMA) : between(1, NUM_CLASSES - 1);
+  endfunction
+
+  // Ports of an edge without a decision, with the other fields random
+  function automatic void idle_ports();
+    logic [511:0] noise;
+    for (int w = 0; w < 16; w++) begin
+      noise[32*w+:32] = $urandom();
+    end
+    decision       = noise[$bits(decision_t)-1:0];
+    decision.valid = 1'b0;
+    command        = '0;
+  endfunction
+
+  function automatic void present(input int ch, input int class_id, input int energy);
+    decision.valid                       = 1'b1;
+    decision.class_id                    = class_e'(class_id);
+    decision.pulse.channel               = CHANNEL_W'(ch);
+    decision.pulse.features[FEAT_ENERGY] = FEATURE_W'(energy);
+  endfunction
+
+  task automatic next_edge();
+    @(negedge clk);
+    idle_ports();
+  endtask
+
+  task automatic idle(input int edges);
+    repeat (edges) next_edge();
+  endtask
+
+  // At a falling edge whose next edge finds no decision in the pipeline
+  task automatic settle();
+    do begin
+      next_edge();
+    end while (in_flight(
+        edge_count + 1
+    ));
+  endtask
+
+  // The clears of the register block come with the settings: every A when
+  // a window or weight setting changes, and the A of each newly enabled channel
+  task automatic configure(input gain_cfg_t value);
+    logic [NUM_CHAN-1:0] clear;
+    settle();
+    clear = value.enable & ~cfg.enable;
+    if (value.edge_energy != cfg.edge_energy || value.half_width != cfg.half_width ||
+        value.low_weight != cfg.low_weight || value.high_weight != cfg.high_weight ||
+        value.threshold != cfg.threshold) begin
+      clear = '1;
+    end
+    cfg           = value;
+    command.clear = clear;
+    if (clear != '0) begin
+      next_edge();
+    end
+  endtask
+
+  task automatic set_base(input int mask, input int value);
+    settle();
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (mask[c]) begin
+        base[c] = GAIN_VALUE_W'(value);
+      end
+    end
+  endtask
+
+  task automatic random_bases(input int mask);
+    settle();
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (mask[c]) begin
+        base[c] = GAIN_VALUE_W'(random_value());
+      end
+    end
+  endtask
+
+  task automatic send_command(input int reload, input int clear);
+    settle();
+    command.reload = NUM_CHAN'(reload);
+    command.clear  = NUM_CHAN'(clear);
+    next_edge();
+  endtask
+
+  // A stream of decisions, one edge after another, each present with
+  // probability density / 256
+  task automatic stream(input int edges, input int density, input int pattern, input int first,
+                        input int second, input int gamma_percent, input int choice);
+    int ch;
+    for (int i = 0; i < edges; i++) begin
+      next_edge();
+      if ($urandom_range(255) < density) begin
+        case (pattern)
+          SAME:      ch = first;
+          ALTERNATE: ch = (i % 2 == 0) ? first : second;
+          default:   ch = $urandom_range(CHANNELS - 1);
+        endcase
+        present(ch, pick_class(gamma_percent), pick_energy(choice));
+      end
+    end
+  endtask
+
+  // A run of gammas of one channel in one window, on every edge or spread
+  task automatic push(input int ch, input int count, input int choice, input bit dense);
+    for (int i = 0; i < count; i++) begin
+      next_edge();
+      if (!dense) begin
+        idle($urandom_range(5));
+      end
+      present(ch, int'(CLASS_GAMMA), pick_energy(choice));
+    end
+  endtask
+
+  function automatic int random_density();
+    case ($urandom_range(
+        5
+    ))
+      0:       return 4;
+      1:       return 32;
+      2:       return 128;
+      3:       return 224;
+      default: return 256;
+    endcase
+  endfunction
+
+  // Reset at a random point of a cycle, with random decisions while it holds
+  task automatic pulse_reset(input int hold_edges);
+    @(posedge clk);
+    case ($urandom_range(
+        4
+    ))
+      0:       #0.1;
+      1:       #0.5;
+      2:       #0.9;
+      3:       #1.3;
+      default: #1.7;
+    endcase
+    rst_n = 1'b0;
+    #0.01;
+    check(gain == {NUM_CHAN{GAIN_VALUE_W'(RESET_GAIN)}} && accum == '0 && limit == '0 && !busy,
+          $sformatf(
+          "just after reset is asserted: G %h A %h limit %b busy %b", gain, accum, limit, busy));
+    resets++;
+    repeat (hold_edges) begin
+      @(negedge clk);
+      idle_ports();
+      if (chance(70)) begin
+        present($urandom_range(CHANNELS - 1), pick_class(60), pick_energy(NEAR));
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+    rst_n = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  task automatic test_random(input int rounds);
+    int density;
+    for (int r = 0; r < rounds; r++) begin
+      if (r == 0 || chance(75)) begin
+        configure(random_config());
+      end
+      if (chance(50)) begin
+        random_bases(random_mask());
+      end
+      if (chance(60)) begin
+        send_command(random_mask(), chance(30) ? random_mask() : 0);
+      end else if (chance(30)) begin
+        send_command(0, random_mask());
+      end
+      density = random_density();
+      stream(between(100, 1500), density, ANY, 0, 0, 65, NEAR);
+      idle($urandom_range(3));
+    end
+  endtask
+
+  task automatic test_adjacent(input int rounds);
+    int low_weight;
+    int high_weight;
+    int threshold;
+    int first;
+    int second;
+    for (int r = 0; r < rounds; r++) begin
+      if (chance(50)) begin
+        low_weight  = random_weight();
+        high_weight = random_weight();
+        threshold   = larger(low_weight, high_weight);
+      end else begin
+        threshold   = between(1, 8);
+        low_weight  = between(1, threshold);
+        high_weight = between(1, threshold);
+      end
+      configure(make_config(
+                ALL_CHANNELS,
+                random_edge(
+                    1000
+                ),
+                between(
+                    200, 1000
+                ),
+                low_weight,
+                high_weight,
+                threshold,
+                spread(
+                    1, 4096
+                ),
+                chance(
+                    70
+                ) ? spread(
+                    4096, VALUE_MAX
+                ) : spread(
+                    0, 512)
+                ));
+      random_bases(ALL_CHANNELS);
+      send_command(ALL_CHANNELS, 0);
+      first  = $urandom_range(CHANNELS - 1);
+      second = (first + 1 + $urandom_range(CHANNELS - 2)) % CHANNELS;
+      stream(between(200, 1200), 256, SAME, first, first, 90, NEAR);
+      stream(between(200, 1200), 256, ALTERNATE, first, second, 90, NEAR);
+      stream(between(100, 400), 200, ALTERNATE, second, first, 80, NEAR);
+    end
+    check(adjacent_same > 0 && adjacent_steps > 0, $sformatf(
+          "no back-to-back steps of one channel (adjacent decisions %0d, steps %0d)",
+          adjacent_same,
+          adjacent_steps
+          ));
+  endtask
+
+  task automatic test_edges(input int rounds);
+    int half;
+    int edge_energy;
+    int low_weight;
+    int high_weight;
+    int threshold;
+    int index;
+    int count;
+    int hits[8];
+    longint point;
+    foreach (hits[i]) begin
+      hits[i] = 0;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      case (r % 6)
+        0: begin
+          half        = random_half();
+          edge_energy = random_edge(half);
+        end
+        1: begin
+          half        = chance(50) ? 1 : spread(1, HALF_MAX);
+          edge_energy = ENERGY_MIN + half;
+        end
+        2: begin
+          half        = chance(50) ? 1 : spread(1, HALF_MAX);
+          edge_energy = ENERGY_MAX - half;
+        end
+        3: begin
+          half        = HALF_MAX;
+          edge_energy = chance(50) ? 0 : -1;
+        end
+        4: begin
+          half        = between(1, 3);
+          edge_energy = random_edge(half);
+        end
+        default: begin
+          half        = spread(1, 4096);
+          edge_energy = chance(50) ? 0 : between(-8, 8);
+        end
+      endcase
+
+      // Unequal weights, so A tells the window apart
+      low_weight  = between(1, 127);
+      high_weight = low_weight + between(1, WEIGHT_MAX - low_weight);
+      if (chance(50)) begin
+        {low_weight, high_weight} = {high_weight, low_weight};
+      end
+      threshold = chance(50) ? larger(low_weight, high_weight) :
+          spread(larger(low_weight, high_weight), THRESHOLD_MAX);
+      configure(make_config(
+                chance(
+                    80
+                ) ? ALL_CHANNELS : random_mask(),
+                edge_energy,
+                half,
+                low_weight,
+                high_weight,
+                threshold,
+                spread(
+                    1, VALUE_MAX
+                ),
+                random_value()
+                ));
+      if (chance(50)) begin
+        random_bases(ALL_CHANNELS);
+        send_command(ALL_CHANNELS, 0);
+      end
+      count = between(50, 400);
+      for (int i = 0; i < count; i++) begin
+        next_edge();
+        if (!chance(20)) begin
+          idle($urandom_range(3));
+        end
+        index = $urandom_range(7);
+        point = window_point(index);
+        if (point >= longint'(ENERGY_MIN) && point <= longint'(ENERGY_MAX)) begin
+          present($urandom_range(CHANNELS - 1), pick_class(85), int'(point));
+          if (decision.class_id == CLASS_GAMMA && cfg.enable[decision.pulse.channel]) begin
+            hits[index]++;
+          end
+        end
+      end
+    end
+    foreach (hits[i]) begin
+      edge_hits[i] = hits[i];
+      check(hits[i] > 0, $sformatf("window point %0d never presented", i));
+    end
+  endtask
+
+  // G stepped both ways after a lowered M has left it outside its range
+  task automatic outside_range(input int ch, input bit above);
+    int center;
+    int step;
+    center = between(2000, 60000);
+    step   = between(20, 60);
+    configure(make_config(ALL_CHANNELS, 10000, 1000, 4, 4, 4, step, VALUE_MAX));
+    set_base(1 << ch, center);
+    send_command(1 << ch, 0);
+    push(ch, 10, above ? LOW : HIGH, chance(50));
+    configure(make_config(ALL_CHANNELS, 10000, 1000, 4, 4, 4, step, between(0, 2 * step)));
+    push(ch, 3, above ? LOW : HIGH, chance(50));
+    push(ch, 14, above ? HIGH : LOW, chance(50));
+    push(ch, 3, above ? LOW : HIGH, chance(50));
+  endtask
+
+  task automatic test_limits(input int rounds);
+    int ch;
+    int step;
+    int low_weight;
+    int high_weight;
+    // Bounds near the live gain, so steps are cut short and stopped
+    for (int r = 0; r < rounds; r++) begin
+      step        = spread(1, VALUE_MAX);
+      low_weight  = random_weight();
+      high_weight = chance(50) ? low_weight : random_weight();
+      configure(make_config(
+                ALL_CHANNELS,
+                random_edge(
+                    5000
+                ),
+                between(
+                    100, 5000
+                ),
+                low_weight,
+                high_weight,
+                larger(
+                    low_weight, high_weight
+                ),
+                step,
+                chance(
+                    20
+                ) ? 0 : spread(
+                    0, smaller(4 * step, VALUE_MAX))
+                ));
+      random_bases(ALL_CHANNELS);
+      send_command(ALL_CHANNELS, 0);
+      stream(between(100, 400), random_density(), ANY, 0, 0, 90, LOW);
+      stream(between(100, 400), random_density(), ANY, 0, 0, 90, HIGH);
+      stream(between(100, 400), random_density(), ANY, 0, 0, 90, NEAR);
+    end
+
+    // A lowered range with G above it and below it
+    for (int r = 0; r < 4; r++) begin
+      outside_range($urandom_range(CHANNELS - 1), r % 2 == 0);
+    end
+
+    // Ends of the gain range: G_0 = 0 with M = 0, G_0 = 65,535, M = 65,535
+    // and S = 65,535
+    ch = $urandom_range(CHANNELS - 1);
+    configure(make_config(ALL_CHANNELS, 0, 100, 1, 1, 1, between(1, 100), 0));
+    set_base(1 << ch, 0);
+    send_command(1 << ch, 0);
+    push(ch, 4, LOW, 1'b1);
+    push(ch, 4, HIGH, 1'b0);
+    configure(make_config(ALL_CHANNELS, 0, 100, 1, 1, 1, VALUE_MAX, VALUE_MAX));
+    set_base(ALL_CHANNELS, VALUE_MAX);
+    send_command(ALL_CHANNELS, 0);
+    push(ch, 2, LOW, 1'b1);
+    push(ch, 3, HIGH, 1'b1);
+    push(ch, 2, LOW, 1'b0);
+    configure(make_config(ALL_CHANNELS, 0, 100, 1, 1, 1, VALUE_MAX, 0));
+    push(ch, 2, LOW, 1'b1);
+    push(ch, 2, HIGH, 1'b1);
+    set_base(ALL_CHANNELS, 0);
+    configure(make_config(ALL_CHANNELS, 0, 100, 1, 1, 1, VALUE_MAX, VALUE_MAX));
+    send_command(ALL_CHANNELS, 0);
+    push(ch, 3, LOW, 1'b0);
+    push(ch, 3, HIGH, 1'b1);
+    set_base(ALL_CHANNELS, between(1, VALUE_MAX - 1));
+    send_command(ALL_CHANNELS, 0);
+    stream(300, 256, ANY, 0, 0, 90, NEAR);
+
+    // A exactly at +K and -K with K = max(a, b)
+    for (int r = 0; r < rounds; r++) begin
+      low_weight  = between(2, WEIGHT_MAX);
+      high_weight = chance(30) ? 1 : between(1, low_weight);
+      if (chance(50)) begin
+        {low_weight, high_weight} = {high_weight, low_weight};
+      end
+      configure(make_config(
+                ALL_CHANNELS,
+                0,
+                1000,
+                low_weight,
+                high_weight,
+                larger(
+                    low_weight, high_weight
+                ),
+                spread(
+                    1, 4096
+                ),
+                VALUE_MAX
+                ));
+      set_base(ALL_CHANNELS, 32768);
+      send_command(0, ALL_CHANNELS);
+      stream(between(200, 600), random_density(), ANY, 0, 0, 95, NEAR);
+    end
+    check(limits_cut > 0 && limits_stopped > 0 && outside_steps > 0 && exact_threshold > 0,
+          $sformatf(
+          "limit cases missing: cut short %0d, stopped %0d, outside %0d, at +-K %0d",
+          limits_cut,
+          limits_stopped,
+          outside_steps,
+          exact_threshold
+          ));
+  endtask
+
+  task automatic test_commands(input int rounds);
+    int        weight;
+    int        threshold;
+    gain_cfg_t next_value;
+    for (int r = 0; r < rounds; r++) begin
+      // A driven far from 0, then cleared or reloaded
+      weight    = between(1, 16);
+      threshold = (r % 4 < 2) ? THRESHOLD_MAX : between(2000, 6000);
+      if (r % 2 == 0) begin
+        configure(make_config(
+                  ALL_CHANNELS, 0, 2000, WEIGHT_MAX, weight, threshold, spread(1, 1024), VALUE_MAX
+                  ));
+        stream(between(300, 900), 256, ANY, 0, 0, 90, LOW);
+      end else begin
+        configure(make_config(
+                  ALL_CHANNELS, 0, 2000, weight, WEIGHT_MAX, threshold, spread(1, 1024), VALUE_MAX
+                  ));
+        stream(between(300, 900), 256, ANY, 0, 0, 90, HIGH);
+      end
+      send_command(0, random_mask());
+      present($urandom_range(CHANNELS - 1), int'(CLASS_GAMMA), pick_energy(NEAR));
+      stream(between(50, 300), 200, ANY, 0, 0, 80, NEAR);
+      random_bases(random_mask());
+      send_command(random_mask(), random_mask());
+      present($urandom_range(CHANNELS - 1), int'(CLASS_GAMMA), pick_energy(NEAR));
+      stream(between(50, 300), 200, ANY, 0, 0, 80, NEAR);
+
+      // Enable mask changes alone
+      next_value        = cfg;
+      next_value.enable = NUM_CHAN'(random_mask());
+      configure(next_value);
+      stream(between(100, 400), random_density(), ANY, 0, 0, 80, NEAR);
+
+      // Reset in mid-stream, often with decisions in the pipeline
+      stream(between(10, 200), random_density(), ANY, 0, 0, 80, NEAR);
+      pulse_reset(between(1, 3));
+      stream(between(50, 300), random_density(), ANY, 0, 0, 80, NEAR);
+      if (chance(50)) begin
+        send_command(ALL_CHANNELS, 0);
+      end
+    end
+    check(far_clears > 0 && resets > 0 && flight_resets > 0, $sformatf(
+          "command cases missing: clears far from 0 %0d, resets %0d, with decisions in flight %0d",
+          far_clears,
+          resets,
+          flight_resets
+          ));
+  endtask
+
+  task automatic test_busy(input int rounds);
+    int gaps[int'(BUSY_LAST) + 4];
+    int gap;
+    foreach (gaps[i]) begin
+      gaps[i] = 0;
+    end
+    configure(random_config());
+    random_bases(ALL_CHANNELS);
+    send_command(ALL_CHANNELS, 0);
+    for (int r = 0; r < rounds; r++) begin
+      // Bursts of one to eight decisions, then a gap
+      repeat (between(
+          1, 8
+      )) begin
+        next_edge();
+        present($urandom_range(CHANNELS - 1), pick_class(50), pick_energy(NEAR));
+      end
+      gap = between(0, int'(BUSY_LAST) + 3);
+      gaps[gap]++;
+      idle(gap);
+      if (chance(5)) begin
+        configure(random_config());
+      end
+    end
+    foreach (gaps[i]) begin
+      check(gaps[i] > 0, $sformatf("no gap of %0d edges", i));
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  int unsigned seed;
+  string       test_name;
+  int          rounds;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    if (!$value$plusargs("rounds=%d", rounds)) begin
+      rounds = 0;
+    end
+    void'($urandom(seed));
+    trace            = $test$plusargs("trace");
+    errors           = 0;
+    model_errors     = 0;
+    bench_errors     = 0;
+    edge_count       = -1;
+    decisions        = 0;
+    counted          = 0;
+    steps_up         = 0;
+    steps_down       = 0;
+    limit_events     = 0;
+    limits_stopped   = 0;
+    limits_cut       = 0;
+    exact_threshold  = 0;
+    adjacent_same    = 0;
+    adjacent_steps   = 0;
+    outside_steps    = 0;
+    comparisons      = 0;
+    gain_mismatches  = 0;
+    accum_mismatches = 0;
+    limit_mismatches = 0;
+    busy_mismatches  = 0;
+    busy_high        = 0;
+    busy_low         = 0;
+    commands         = 0;
+    far_clears       = 0;
+    configs          = 0;
+    flight_resets    = 0;
+    previous_channel = -1;
+    foreach (edge_hits[i]) begin
+      edge_hits[i] = 0;
+    end
+    cfg = make_config(
+        0,
+        int'($signed(
+            GAIN_EDGE_RESET
+        )),
+        int'(GAIN_HALF_RESET),
+        int'(GAIN_WEIGHT_RESET),
+        int'(GAIN_WEIGHT_RESET),
+        int'(GAIN_THRESHOLD_RESET),
+        int'(GAIN_STEP_RESET),
+        int'(GAIN_LIMIT_RESET)
+    );
+    for (int c = 0; c < CHANNELS; c++) begin
+      base[c] = GAIN_RESET;
+    end
+    idle_ports();
+
+    // Registers start from random values, so reset needs a falling edge
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n  = 1'b1;
+    resets = 0;
+    idle(4);
+
+    case (test_name)
+      "random":   test_random((rounds > 0) ? rounds : 400);
+      "adjacent": test_adjacent((rounds > 0) ? rounds : 100);
+      "edges":    test_edges((rounds > 0) ? rounds : 400);
+      "limits":   test_limits((rounds > 0) ? rounds : 80);
+      "commands": test_commands((rounds > 0) ? rounds : 80);
+      "busy":     test_busy((rounds > 0) ? rounds : 20000);
+      default:    fail($sformatf("unknown test %s", test_name));
+    endcase
+    settle();
+    idle(8);
+    refresh_expected();
+
+    // Summary
+    check(decisions > 0 && counted > 0 && steps_up > 0 && steps_down > 0, $sformatf(
+          "too little traffic: decisions %0d, counted %0d, steps up %0d, down %0d",
+          decisions,
+          counted,
+          steps_up,
+          steps_down
+          ));
+    $display("gain %s: decisions %0d, counted %0d, steps up %0d, down %0d", test_name, decisions,
+             counted, steps_up, steps_down);
+    $display(
+        "gain %s: limit events %0d (cut short %0d, stopped %0d), steps from outside %0d, sums at +-K %0d",
+        test_name, limit_events, limits_cut, limits_stopped, outside_steps, exact_threshold);
+    $display("gain %s: adjacent decisions of one channel %0d, back-to-back steps %0d", test_name,
+             adjacent_same, adjacent_steps);
+    $display("gain %s: window points %0d %0d %0d %0d %0d %0d, range ends %0d %0d", test_name,
+             edge_hits[0], edge_hits[1], edge_hits[2], edge_hits[3], edge_hits[4], edge_hits[5],
+             edge_hits[6], edge_hits[7]);
+    $display(
+        "gain %s: commands %0d (clears far from 0 %0d), settings %0d, resets %0d (%0d in flight)",
+        test_name, commands, far_clears, configs, resets, flight_resets);
+    $display("gain %s: comparisons %0d over %0d edges, busy edges %0d, idle edges %0d", test_name,
+             comparisons, edge_count, busy_high, busy_low);
+    $display("gain %s: mismatches of G %0d, A %0d, limit %0d, busy %0d", test_name,
+             gain_mismatches, accum_mismatches, limit_mismatches, busy_mismatches);
+    $display("gain %s: model disagreements %0d, stimulus faults %0d", test_name, model_errors,
+             bench_errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
