@@ -1310,6 +1310,11 @@ module cm_tb_test
   `include "cm_tb_test_msr.svh"
   `include "cm_tb_test_tof.svh"
   `include "cm_tb_test_tof_random.svh"
+  `include "cm_tb_test_gain.svh"
+  `include "cm_tb_test_gain_replay.svh"
+  `include "cm_tb_test_gain_edges.svh"
+  `include "cm_tb_test_gain_modes.svh"
+  `include "cm_tb_test_gain_regs.svh"
 `ifndef GATE_LEVEL
 `ifndef VERILATOR
   `include "cm_tb_test_header.svh"
@@ -1386,6 +1391,9 @@ module cm_tb_test
     TEST_TOF_AGES,
     TEST_TOF_RANDOM,
     TEST_REGISTER_HEADER,
+    TEST_GAIN_EDGES,
+    TEST_GAIN_REGISTERS,
+    TEST_GAIN_RESET,
     TEST_NONE
   } test_e;
 
@@ -1460,6 +1468,9 @@ module cm_tb_test
       "tof_ages":                 return TEST_TOF_AGES;
       "tof_random":               return TEST_TOF_RANDOM;
       "register_header":          return TEST_REGISTER_HEADER;
+      "gain_edges":               return TEST_GAIN_EDGES;
+      "gain_registers":           return TEST_GAIN_REGISTERS;
+      "gain_reset":               return TEST_GAIN_RESET;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1856,6 +1867,25 @@ module cm_tb_test
     if (!$value$plusargs("tof_edges=%d", edges)) edges = 24000;
     cm_tb.cycle_budget = 300000 + 2 * longint'(rounds) * (longint'(edges) + 20000);
     tof_random();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_edges
+    wait (run_test == TEST_GAIN_EDGES);
+    cm_tb.cycle_budget = 1500000;
+    gain_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_registers
+    wait (run_test == TEST_GAIN_REGISTERS);
+    gain_registers();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_reset
+    wait (run_test == TEST_GAIN_RESET);
+    gain_reset();
     run_done = 1'b1;
   end
 
