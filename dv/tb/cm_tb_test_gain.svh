@@ -358,19 +358,19 @@
     bit          refused;
     bit          cause;
     bit          readable;
-    int unsigned before;
-    int unsigned after;
+    int unsigned previous;
+    int unsigned current;
     refused  = gain_refused(addr, data, strb, idle, cause);
     readable = !(addr > REG_GAIN_LIMIT && addr < REG_GAIN_LIVE);
     if (!refused) tb_error($sformatf("%s: the rules accept 0x%08h at 0x%04h", what, data, addr));
-    if (readable) gain_read(addr, what, before);
+    if (readable) gain_read(addr, what, previous);
     cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_CFG_ERROR);
     gain_write(addr, data, strb, idle, what);
     gain_cause_expect(IRQ_CFG_ERROR, cause, what);
     if (readable) begin
-      gain_read(addr, what, after);
-      if (after != before) begin
-        tb_error($sformatf("%s: 0x%04h changed from 0x%08h to 0x%08h", what, addr, before, after));
+      gain_read(addr, what, current);
+      if (current != previous) begin
+        tb_error($sformatf("%s: 0x%04h changed from 0x%08h to 0x%08h", what, addr, previous, current));
       end
       if (idle && addr >= REG_GAIN_CTRL && addr < REG_GAIN_LIVE + 4 * NUM_CHANNELS) gain_expect(addr, what);
     end

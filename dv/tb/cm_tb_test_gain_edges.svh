@@ -28,6 +28,7 @@
     end
   endtask
 
+  // Model files write the thresholds, so these follow every load
   task automatic gain_thresholds(input int unsigned value);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) cm_tb.u_apb.write(ch_reg(ch, CH_SCORE_THRESHOLD), value);
   endtask
@@ -64,17 +65,17 @@
   // middle case has channel 4 hold on the same edge and win the engine first.
   task automatic gain_edges_load();
     string  label;
-    int     before  [3];
+    int     gain_start_value[3];
     longint first   [3];
     longint second  [3];
     int     accum;
     label = "gain_edges load";
-    gain_thresholds(GAIN_ALL_GAMMA);
     gain_channels(16'h0014);
     gain_gates(2, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     gain_gates(4, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     load_model("model_one_tree.apb");
     gain_bank_trees[0] = tree_count;
+    gain_thresholds(GAIN_ALL_GAMMA);
     gain_latency_min();
     gain_set_windows(1 << 19, (1 << 19) - 1);
     gain_set_weights(1, 1, 1);
@@ -92,7 +93,7 @@
       bit     blocked;
       offset  = longint'(index) - 1;
       blocked = offset == 0;
-      gain_live(2, label, before[index], accum);
+      gain_live(2, label, gain_start_value[index], accum);
       first[index] = gain_port_edge(2, tb_edge + 200);
       hold         = gain_hold_edge(2, first[index]);
       decide       = hold + 1 + longint'(blocked) + longint'(gain_bank_trees[0]) - 1 + GAIN_DECIDE_EDGES;
@@ -125,21 +126,21 @@
         tb_error($sformatf("%s: second pulse loads at t_d + %0d, planned t_d + %0d", label,
                            load - gain_pulses[one].decide, GAIN_UPDATE_EDGES + longint'(index) - 1));
       end
-      gain = index == 0 ? before[index] : before[index] + 256;
-      if (gain_pulses[one].energy != gain_energy_of(2, gain_pulses[one].long_sum, before[index])
+      gain = index == 0 ? gain_start_value[index] : gain_start_value[index] + 256;
+      if (gain_pulses[one].energy != gain_energy_of(2, gain_pulses[one].long_sum, gain_start_value[index])
           || gain_pulses[two].energy != gain_energy_of(2, gain_pulses[two].long_sum, gain)) begin
         tb_error($sformatf("%s: energies %0d and %0d at load t_d + %0d, G read %0d before the pair",
                            label, gain_pulses[one].energy, gain_pulses[two].energy,
-                           load - gain_pulses[one].decide, before[index]));
+                           load - gain_pulses[one].decide, gain_start_value[index]));
       end
       tb_note($sformatf("%s: load at t_d + %0d, G %0d then %0d, energies %0d and %0d", label,
-                        load - gain_pulses[one].decide, before[index], gain,
+                        load - gain_pulses[one].decide, gain_start_value[index], gain,
                         gain_pulses[one].energy, gain_pulses[two].energy));
     end
     for (int index = 0; index < 2; index++) begin
-      if (before[index + 1] != before[index] + 512) begin
+      if (gain_start_value[index + 1] != gain_start_value[index] + 512) begin
         tb_error($sformatf("%s: G %0d after the pair read at %0d before it", label,
-                           before[index + 1], before[index]));
+                           gain_start_value[index + 1], gain_start_value[index]));
       end
     end
     gain_long_reference = 0;

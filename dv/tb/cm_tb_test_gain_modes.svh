@@ -28,7 +28,7 @@
     int    accum;
     int    frozen_gain;
     int    frozen_accum;
-    int    before[4];
+    int    gain_start_value[4];
     gain_channels(16'h021F);
     for (int ch = 0; ch < 5; ch++) gain_gates(ch, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     gain_latency_min();
@@ -86,10 +86,10 @@
     label = "gain_edges modes GAIN_THRESHOLD";
     gain_set(REG_GAIN_THRESHOLD, 1000);
     gain_expect_cleared(label);
-    for (int ch = 0; ch < 4; ch++) gain_live(ch, label, before[ch], accum);
+    for (int ch = 0; ch < 4; ch++) gain_live(ch, label, gain_start_value[ch], accum);
     gain_build("gain_edges modes after K lowered", 16'h000F, 12);
     for (int ch = 0; ch < 4; ch++) begin
-      gain_expect_gain(ch, before[ch] + 2 * 2, "gain_edges modes after K lowered");
+      gain_expect_gain(ch, gain_start_value[ch] + 2 * 2, "gain_edges modes after K lowered");
       gain_expect_accum(ch, 400, "gain_edges modes after K lowered");
     end
   endtask

@@ -49,6 +49,10 @@
 
   task automatic gain_accept_idle(input int addr, input int unsigned data, input int strb,
                                   input string what);
+    bit cause;
+    if (gain_refused(addr, data, strb, 1'b1, cause)) begin
+      tb_error($sformatf("%s: the rules refuse 0x%08h at 0x%04h", what, data, addr));
+    end
     gain_write(addr, data, strb, 1'b1, what);
     gain_expect(addr, {what, ", read back"});
   endtask
@@ -64,6 +68,8 @@
 
     // E_c against both ends of the energy range, also through one strobe
     gain_set_windows(4096, 1024);
+    gain_set_weights(1, 1, 64);
+    gain_set(REG_GAIN_STEP, 'h0040_0001);
     gain_refuse_idle(REG_GAIN_EDGE, (GAIN_ENERGY_LOW + 1023) & 'h1F_FFFF, 'hF, {what, " E_c - H below -2^20"});
     gain_refuse_idle(REG_GAIN_EDGE, GAIN_ENERGY_HIGH - 1023, 'hF, {what, " E_c + H above 2^20 - 1"});
     gain_accept_idle(REG_GAIN_EDGE, (GAIN_ENERGY_LOW + 1024) & 'h1F_FFFF, 'hF, {what, " E_c - H at -2^20"});
@@ -150,13 +156,13 @@
     bit     on_time;
     int     checked;
 
-    gain_thresholds(GAIN_ALL_GAMMA);
     gain_channels(16'h00C4);
     gain_gates(2, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     gain_gates(6, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     gain_gates(7, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     load_model("model_one_tree.apb");
     gain_bank_trees[0] = tree_count;
+    gain_thresholds(GAIN_ALL_GAMMA);
     gain_latency_min();
     gain_set_windows(1 << 19, (1 << 19) - 1);
     gain_set_weights(1, 1, 2);
@@ -273,7 +279,7 @@
     what = {label, " GAIN_LIMIT W1C"};
     gain_next_step(6, what, decide);
     gain_next_step(7, what, decide);
-    samples(100);
+    gain_wait_until(decide + 20);
     gain_read(REG_GAIN_LIMIT, what, value);
     if ((value & 'hC0) != 'hC0) tb_error($sformatf("%s: GAIN_LIMIT 0x%04h before the writes", what, value));
     cm_tb.u_apb.write(REG_GAIN_LIMIT, 'hFFFF_0000 | (1 << 6));
@@ -329,10 +335,10 @@
   // the middle of their energies and a small K, so that the loop steps both
   // ways
   task automatic gain_reset_run(input string label, input int edges);
-    gain_thresholds(GAIN_ALL_GAMMA);
     gain_channels(16'h00FF);
     load_model("model_one_tree.apb");
     gain_bank_trees[0] = tree_count;
+    gain_thresholds(GAIN_ALL_GAMMA);
     gain_latency_min();
     gain_set_windows(3000, 2500);
     gain_set_weights(3, 2, 8);
