@@ -97,12 +97,11 @@
   // ==========================================================================
   // Adjacent decisions across a bank swap
   // ==========================================================================
-  // Bank 0 holds 64 trees and bank 1 one tree. Even channels trigger at edge
-  // P and odd ones at P + 2, so every pulse but channel 0's holds by the
-  // edge after channel 0's and the round robin, last at channel 0, takes
-  // channel 0 after fifteen others, 961 edges after it held. Channel 0's
-  // next trigger, one dead time later on bank 1, then issues on the edge its
-  // old-bank pulse frees the engine, and the two decisions are adjacent.
+  // Bank 0 holds 64 trees and bank 1 one tree. Every channel triggers at
+  // edge P, so the odd channels hold one edge before the even ones, channel 1
+  // starts first after channel 0's calibration pulse and the round robin
+  // takes channel 0 last, 960 edges after it held. Channel 0's next trigger,
+  // one dead time later on bank 1, issues as soon as it is held.
   task automatic gain_edges_swap();
     string       label;
     int unsigned dead;
@@ -139,7 +138,7 @@
     for (int ch = 1; ch < NUM_CHANNELS; ch++) gain_trigger_offset[ch] = gain_trigger_offset[0];
     first  = gain_port_edge(0, tb_edge + 400);
     second = first + 2 * longint'(dead);
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) gain_fire_at(ch, first + 2 * longint'(ch % 2), GAIN_HEIGHT_HIGH);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) gain_fire_at(ch, first, GAIN_HEIGHT_HIGH);
     arm_swap(first + 600);
     gain_fire_at(0, second, GAIN_HEIGHT_HIGH);
     wait_swap(label);

@@ -230,8 +230,6 @@
   endtask
 
   task automatic gain_start(input string label);
-    cm_tb.u_ring.configure(RING_ADDR, 'h40000);
-    cm_tb.u_axi.configure_delays(prng_next(prng), 90, 90, 4);
     start_run();
     samples(80);
   endtask
@@ -244,6 +242,8 @@
     tof_short_pulses();
     cm_tb.u_adc.set_phase('0);
     cm_tb.u_adc.start();
+    cm_tb.u_ring.configure(RING_ADDR, 'h40000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 90, 90, 4);
     gain_counted          = 0;
     gain_at_plus_k        = 0;
     gain_at_minus_k       = 0;
