@@ -155,12 +155,15 @@ formal:
 	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT) --known "$(FORMAL_KNOWN)" $(FORMAL_TASKS)
 
-# Planted faults, each on a copy of the tree, against the tests of their table
+# Planted faults, each on a copy of the tree, against the tests of their table.
+# MUTANTS picks some rows by id, for example MUTANTS="M58 M59".
 MUTANT_JOBS ?= $(TEST_JOBS)
+MUTANTS     ?=
 
 mutants:
 	mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  $(if $(MUTANTS),--only "$(MUTANTS)")
 
 # Line, branch and cover point coverage of every Verilator test of the list.
 # COVER_RUN=all runs the whole list in the same pass.

@@ -6,7 +6,8 @@
 # for the same tree. The second argument picks the set: release (the thirty
 # lines of every unit), bank (the bank logic of the second model bank),
 # multiclass (the logic of multi-class models), msr (the multiplicity
-# analyzer) or tof (the time-of-flight unit and the fine store).
+# analyzer), tof (the time-of-flight unit and the fine store) or gain (the
+# gain tracking unit and its registers).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=${1:-77031}
@@ -65,6 +66,13 @@ if [ "$set_name" = tof ]; then
   both --match fine rtl/cm_rel.sv
   draw control 1 --match refill rtl/cm_rel.sv
   both rtl/cm_regs_tof.sv
+  exit 0
+fi
+
+# Gain tracking: the unit and its register block
+if [ "$set_name" = gain ]; then
+  both rtl/cm_gain.sv
+  both rtl/cm_regs_gain.sv
   exit 0
 fi
 
