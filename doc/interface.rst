@@ -2313,7 +2313,8 @@ for every channel, and tracking is enabled per channel.
 A decision counts for the loop when its decision class is gamma (code 0,
 after the rule order and the class map of section 8.1, so a saturated or
 pile-up pulse never counts) and the bit of its channel is set in
-GAIN_CTRL.ENABLE. With E the energy of the decision's record (feature 6),
+GAIN_CTRL.ENABLE. A late decision (section 10) counts like any other, although
+the release stage drops it. With E the energy of the decision's record (feature 6),
 E_c the edge energy (GAIN_EDGE), H the half width (GAIN_HALF), a and b the
 low and high weights (GAIN_WEIGHT), a counted decision forms
 
