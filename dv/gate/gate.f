@@ -32,3 +32,4 @@ dv/model/cm_model_tof.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/gen/cm_pulsegen.c
+dv/gen/cm_pulsegen_compton.c

@@ -8,8 +8,8 @@
 #include <string.h>
 
 #include "cm_pulsegen.h"
+#include "cm_pulsegen_internal.h"
 
-#define PG_CHANNELS     16
 #define PG_SAMPLE_RATE  266.6666666666667e6
 #define PG_CODE_MAX     16383
 #define PG_UNDER_FACTOR 4.0
@@ -26,6 +26,10 @@ typedef struct {
   double start;
   double amplitude;
   int    neutron;
+  int    compton;
+  double deposit;
+  double smeared;
+  double factor;
 } pg_pulse_t;
 
 typedef struct {
@@ -151,14 +155,14 @@ static struct {
 // ============================================================================
 // Random numbers
 // ============================================================================
-static uint64_t splitmix(uint64_t value) {
+uint64_t pg_splitmix(uint64_t value) {
   value += 0x9E3779B97F4A7C15ull;
   value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
   value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
   return value ^ (value >> 31);
 }
 
-static double uniform_from(uint64_t *state) {
+double pg_uniform(uint64_t *state) {
   uint64_t x = *state;
   x ^= x >> 12;
   x ^= x << 25;
@@ -168,36 +172,37 @@ static double uniform_from(uint64_t *state) {
 }
 
 static double uniform(pg_channel_t *chan) {
-  return uniform_from(&chan->rng);
+  return pg_uniform(&chan->rng);
 }
 
-static double gauss_from(uint64_t *state, int *have_spare, double *spare) {
+double pg_gauss(uint64_t *state, int *have_spare, double *spare) {
   double radius, angle;
 
   if (*have_spare) {
     *have_spare = 0;
     return *spare;
   }
-  radius = sqrt(-2.0 * log(uniform_from(state)));
-  angle  = PG_TWO_PI * uniform_from(state);
+  radius = sqrt(-2.0 * log(pg_uniform(state)));
+  angle  = PG_TWO_PI * pg_uniform(state);
   *spare      = radius * sin(angle);
   *have_spare = 1;
   return radius * cos(angle);
 }
 
 static double gauss(pg_channel_t *chan) {
-  return gauss_from(&chan->rng, &chan->have_spare, &chan->spare);
+  return pg_gauss(&chan->rng, &chan->have_spare, &chan->spare);
 }
 
 static void reseed(int ch) {
   pg_channel_t *chan = &pg_chan[ch];
   uint64_t offset = (uint64_t)(int64_t)llround(chan->seed_offset);
 
-  chan->rng = splitmix(((uint64_t)pg_seed << 20) ^ ((uint64_t)ch << 8) ^ splitmix(offset));
+  chan->rng = pg_splitmix(((uint64_t)pg_seed << 20) ^ ((uint64_t)ch << 8) ^ pg_splitmix(offset));
   if (!chan->rng) {
     chan->rng = 1;
   }
   chan->have_spare = 0;
+  pg_compton_reseed(ch, pg_splitmix(chan->rng ^ 0x636F6D70746F6Eull));
 }
 
 static void draw_arrival(pg_channel_t *chan, double from) {
@@ -285,30 +290,38 @@ static void list_grow(pg_list_t *list) {
   }
 }
 
-static void insert_sorted(pg_list_t *list, double start, double amplitude, int neutron) {
+static void insert_sorted(pg_list_t *list, const pg_pulse_t *pulse) {
   int index;
 
   list_grow(list);
   index = list->count;
-  while (index > 0 && list->items[index - 1].start > start) {
+  while (index > 0 && list->items[index - 1].start > pulse->start) {
     list->items[index] = list->items[index - 1];
     index--;
   }
-  list->items[index].start     = start;
-  list->items[index].amplitude = amplitude;
-  list->items[index].neutron   = neutron;
+  list->items[index] = *pulse;
   list->count++;
 }
 
-static void add_pulse(pg_channel_t *chan, double start, double amplitude, int neutron) {
+// The gain factor is exactly 1.0 unless set, so the product leaves the
+// amplitude bit for bit unchanged
+static pg_pulse_t new_pulse(int ch, double start, double amplitude, int neutron) {
+  pg_pulse_t pulse;
+
+  memset(&pulse, 0, sizeof(pulse));
+  pulse.start     = start;
+  pulse.factor    = pg_gain_at(ch, start);
+  pulse.amplitude = amplitude * pulse.factor;
+  pulse.neutron   = neutron;
+  return pulse;
+}
+
+static void add_pulse(pg_channel_t *chan, const pg_pulse_t *pulse) {
   list_grow(&chan->active);
-  chan->active.items[chan->active.count].start     = start;
-  chan->active.items[chan->active.count].amplitude = amplitude;
-  chan->active.items[chan->active.count].neutron   = neutron;
-  chan->active.count++;
+  chan->active.items[chan->active.count++] = *pulse;
 
   // Truth stays sorted by start time
-  insert_sorted(&chan->truth, start, amplitude, neutron);
+  insert_sorted(&chan->truth, pulse);
 }
 
 // Sum of the pulses of one list at sample `now`, dropping those that have decayed
@@ -335,7 +348,7 @@ static double list_signal(const pg_channel_t *chan, pg_list_t *list, double now,
 // Bursts
 // ============================================================================
 static void source_reseed(void) {
-  pg_source.rng = splitmix(splitmix((uint64_t)pg_seed) ^ 0x6275727374ull);
+  pg_source.rng = pg_splitmix(pg_splitmix((uint64_t)pg_seed) ^ 0x6275727374ull);
   if (!pg_source.rng) {
     pg_source.rng = 1;
   }
@@ -343,14 +356,14 @@ static void source_reseed(void) {
 
 static void source_draw(double from) {
   if (pg_source.rate > 0.0) {
-    pg_source.next_time = from - log(uniform_from(&pg_source.rng)) * PG_SAMPLE_RATE / pg_source.rate;
+    pg_source.next_time = from - log(pg_uniform(&pg_source.rng)) * PG_SAMPLE_RATE / pg_source.rate;
   } else {
     pg_source.next_time = HUGE_VAL;
   }
 }
 
 static int draw_multiplicity(void) {
-  double u = uniform_from(&pg_source.rng);
+  double u = pg_uniform(&pg_source.rng);
   int    nu;
 
   for (nu = 0; nu < PG_NU_MAX; nu++) {
@@ -370,7 +383,7 @@ static void emit_burst(double time) {
 
   emitted = draw_multiplicity();
   for (index = 0; index < emitted; index++) {
-    if (uniform_from(&pg_source.rng) < pg_source.efficiency) {
+    if (pg_uniform(&pg_source.rng) < pg_source.efficiency) {
       detected++;
     }
   }
@@ -380,7 +393,7 @@ static void emit_burst(double time) {
     order[index] = index;
   }
   for (index = 0; index < detected; index++) {
-    int pick = index + (int)(uniform_from(&pg_source.rng) * (double)(PG_CHANNELS - index));
+    int pick = index + (int)(pg_uniform(&pg_source.rng) * (double)(PG_CHANNELS - index));
     int swap;
     if (pick >= PG_CHANNELS) {
       pick = PG_CHANNELS - 1;
@@ -392,11 +405,12 @@ static void emit_burst(double time) {
 
   for (index = 0; index < detected; index++) {
     pg_channel_t *chan = &pg_chan[order[index]];
-    double delay = -pg_source.die_away * log(uniform_from(&pg_source.rng));
+    double delay = -pg_source.die_away * log(pg_uniform(&pg_source.rng));
     double amplitude = pg_source.amp_min +
-                       (pg_source.amp_max - pg_source.amp_min) * uniform_from(&pg_source.rng);
-    insert_sorted(&chan->burst, time + delay, amplitude, 1);
-    insert_sorted(&chan->truth, time + delay, amplitude, 1);
+                       (pg_source.amp_max - pg_source.amp_min) * pg_uniform(&pg_source.rng);
+    pg_pulse_t pulse = new_pulse(order[index], time + delay, amplitude, 1);
+    insert_sorted(&chan->burst, &pulse);
+    insert_sorted(&chan->truth, &pulse);
   }
 
   if (pg_source.count == pg_source.capacity) {
@@ -456,7 +470,7 @@ static double flight_lookahead(const pg_pair_t *pair) {
 
 static void flight_draw(pg_pair_t *pair, double from) {
   if (pair->rate > 0.0) {
-    pair->next_time = from - log(uniform_from(&pair->rng)) * PG_SAMPLE_RATE / pair->rate;
+    pair->next_time = from - log(pg_uniform(&pair->rng)) * PG_SAMPLE_RATE / pair->rate;
   } else {
     pair->next_time = HUGE_VAL;
   }
@@ -473,12 +487,13 @@ static void flight_emit(int index) {
   double       start = pair->next_time;
   double       normal, first, second;
   pg_flight_t *flight;
+  pg_pulse_t   pulse;
 
   do {
-    normal = gauss_from(&pair->rng, &pair->have_spare, &pair->spare);
+    normal = pg_gauss(&pair->rng, &pair->have_spare, &pair->spare);
   } while (fabs(normal) > PG_FLIGHT_CUT);
-  first  = pair->amp_min + (pair->amp_max - pair->amp_min) * uniform_from(&pair->rng);
-  second = pair->amp_min + (pair->amp_max - pair->amp_min) * uniform_from(&pair->rng);
+  first  = pair->amp_min + (pair->amp_max - pair->amp_min) * pg_uniform(&pair->rng);
+  second = pair->amp_min + (pair->amp_max - pair->amp_min) * pg_uniform(&pair->rng);
 
   if (pg_flights.count == pg_flights.capacity) {
     pg_flights.capacity = pg_flights.capacity ? 2 * pg_flights.capacity : 256;
@@ -493,10 +508,12 @@ static void flight_emit(int index) {
   flight->stop_channel  = pair->stop_channel;
   flight->kind          = pair->kind;
 
-  insert_sorted(&pg_chan[pair->start_channel].burst, start, first, pair->kind);
-  insert_sorted(&pg_chan[pair->start_channel].truth, start, first, pair->kind);
-  insert_sorted(&pg_chan[pair->stop_channel].burst, start + flight->flight, second, 1);
-  insert_sorted(&pg_chan[pair->stop_channel].truth, start + flight->flight, second, 1);
+  pulse = new_pulse(pair->start_channel, start, first, pair->kind);
+  insert_sorted(&pg_chan[pair->start_channel].burst, &pulse);
+  insert_sorted(&pg_chan[pair->start_channel].truth, &pulse);
+  pulse = new_pulse(pair->stop_channel, start + flight->flight, second, 1);
+  insert_sorted(&pg_chan[pair->stop_channel].burst, &pulse);
+  insert_sorted(&pg_chan[pair->stop_channel].truth, &pulse);
   flight_draw(pair, start);
 }
 
@@ -526,7 +543,7 @@ static void flight_reset(void) {
     pair->mean          = 10.0;
     pair->amp_min       = 200.0;
     pair->amp_max       = 4000.0;
-    pair->rng = splitmix(splitmix((uint64_t)pg_seed) ^ 0x666C69676874ull ^
+    pair->rng = pg_splitmix(pg_splitmix((uint64_t)pg_seed) ^ 0x666C69676874ull ^
                          ((uint64_t)(index + 1) << 48));
     if (!pair->rng) {
       pair->rng = 1;
@@ -543,6 +560,7 @@ void pg_reset(unsigned seed) {
 
   pg_seed  = seed;
   pg_ready = 1;
+  pg_extra_reset();
   for (ch = 0; ch < PG_CHANNELS; ch++) {
     pg_channel_t *chan = &pg_chan[ch];
     list_free(&chan->active);
@@ -632,13 +650,16 @@ void pg_set(int ch, const char *key, double value) {
 }
 
 void pg_pulse(int ch, double delay_samples, double amplitude, int neutron) {
+  pg_pulse_t pulse;
+
   if (ch < 0 || ch >= PG_CHANNELS) {
     return;
   }
   if (!pg_ready) {
     pg_reset(1);
   }
-  add_pulse(&pg_chan[ch], (double)pg_chan[ch].index + delay_samples, amplitude, neutron != 0);
+  pulse = new_pulse(ch, (double)pg_chan[ch].index + delay_samples, amplitude, neutron != 0);
+  add_pulse(&pg_chan[ch], &pulse);
 }
 
 void pg_step(int ch, double delay_samples, double height, double rise_samples) {
@@ -703,9 +724,17 @@ int pg_next(int ch) {
 
   // Random arrivals up to this sample
   while (chan->next_arrival <= now) {
-    double amplitude = chan->amp_min + (chan->amp_max - chan->amp_min) * uniform(chan);
-    int    neutron   = uniform(chan) < chan->neutron_fraction;
-    add_pulse(chan, chan->next_arrival, amplitude, neutron);
+    double     amplitude = chan->amp_min + (chan->amp_max - chan->amp_min) * uniform(chan);
+    int        neutron   = uniform(chan) < chan->neutron_fraction;
+    pg_pulse_t pulse     = new_pulse(ch, chan->next_arrival, amplitude, neutron);
+
+    // Compton energies come from a stream of their own, so arrivals, kinds
+    // and neutron amplitudes stay those of the mode turned off
+    if (!neutron && pg_compton_active(ch)) {
+      pulse.compton   = 1;
+      pulse.amplitude = pulse.factor * pg_compton_draw(ch, &pulse.deposit, &pulse.smeared);
+    }
+    add_pulse(chan, &pulse);
     draw_arrival(chan, chan->next_arrival);
   }
 
@@ -758,6 +787,62 @@ int pg_truth(int ch, int index, double *start, double *amplitude) {
 
 int pg_count(int ch) {
   return ch >= 0 && ch < PG_CHANNELS ? pg_chan[ch].truth.count : 0;
+}
+
+int pg_truth_energy(int ch, int index, double *deposit, double *smeared, double *factor) {
+  const pg_pulse_t *pulse;
+
+  if (ch < 0 || ch >= PG_CHANNELS || index < 0 || index >= pg_chan[ch].truth.count) {
+    return -1;
+  }
+  pulse = &pg_chan[ch].truth.items[index];
+  if (deposit) {
+    *deposit = pulse->deposit;
+  }
+  if (smeared) {
+    *smeared = pulse->smeared;
+  }
+  if (factor) {
+    *factor = pulse->factor;
+  }
+  return pulse->compton;
+}
+
+// ============================================================================
+// Shape for the lock gain
+// ============================================================================
+void pg_prepare(void) {
+  if (!pg_ready) {
+    pg_reset(1);
+  }
+}
+
+double pg_gamma_shape(int ch, double t) {
+  pg_channel_t *chan = &pg_chan[ch];
+  pg_pulse_t    unit;
+
+  if (!chan->shape_valid) {
+    update_shape(chan);
+  }
+  if (t < 0.0 || t > pulse_span(chan)) {
+    return 0.0;
+  }
+  memset(&unit, 0, sizeof(unit));
+  unit.amplitude = 1.0;
+  return pulse_value(chan, &unit, t);
+}
+
+double pg_gamma_span(int ch) {
+  pg_channel_t *chan = &pg_chan[ch];
+
+  if (!chan->shape_valid) {
+    update_shape(chan);
+  }
+  return pulse_span(chan);
+}
+
+double pg_baseline(int ch) {
+  return pg_chan[ch].baseline;
 }
 
 void pg_burst_set(const char *key, double value) {

@@ -128,6 +128,90 @@ int  pg_flight_truth(int index, double *start, double *flight);
 // or -1 past the last.
 int  pg_flight_route(int index, int *start_channel, int *stop_channel);
 
+// ============================================================================
+// Compton gammas
+// ============================================================================
+// With the mode on, every random gamma pulse of the channel deposits an
+// energy T drawn from the Klein-Nishina spectrum of the recoil electron for
+// a line of line_kev, by rejection under dsigma/dT on [0, T_max], with
+// T_max = E 2 eps / (1 + 2 eps) and eps = E / 510.99895 keV (477.33 keV for
+// the 661.657 keV line of Cs-137). T is smeared by a Gaussian whose FWHM is
+//
+//   FWHM(T) = resolution x sqrt(reference_kev x T)
+//
+// so `resolution` is the relative FWHM at reference_kev (0.12 at 477 keV
+// for stilbene or PSD plastic), and the peak height is
+//
+//   amplitude = f_c(start) x codes_per_kev x max(smeared, 0)
+//
+// The draws come from a stream of the channel's own, seeded by pg_reset and
+// seed_offset, so arrival times, kinds, neutron amplitudes and noise are
+// those of the mode turned off. Neutrons keep amp_min and amp_max, and
+// directed, burst and flight pulses keep their own amplitudes. Channel -1
+// sets all sixteen. The mode is off after pg_reset.
+void pg_compton(int ch, int on, double line_kev, double resolution, double reference_kev,
+                double codes_per_kev);
+
+// T_max of a line, in keV
+double pg_compton_edge(double line_kev);
+
+// Pulse `index` of the channel's truth: its deposited and smeared energies
+// in keV and its gain factor. Returns 1 for a Compton gamma, 0 for any other
+// pulse (energies 0), or -1 past the last.
+int pg_truth_energy(int ch, int index, double *deposit, double *smeared, double *factor);
+
+// ============================================================================
+// Gain factor
+// ============================================================================
+// Every pulse amplitude of channel c is multiplied by f_c(t), with t the
+// pulse's start in samples of the channel as pg_truth gives it (one sample
+// is two clock edges). A ramp holds start_factor up to start_sample, moves
+// linearly to end_factor over span_samples, and then holds end_factor. A
+// step changes from start_factor to end_factor at at_sample. pg_truth
+// returns the amplitude with the factor applied. The factor is a constant
+// 1.0 after pg_reset, which leaves every stream unchanged. Channel -1 sets
+// all sixteen.
+void   pg_gain_constant(int ch, double factor);
+void   pg_gain_ramp(int ch, double start_factor, double end_factor, double start_sample,
+                    double span_samples);
+void   pg_gain_step(int ch, double start_factor, double end_factor, double at_sample);
+double pg_gain_at(int ch, double sample);
+
+// ============================================================================
+// Lock gain
+// ============================================================================
+// The ideal lock point of the gain tracking loop for a channel, from the
+// generator alone. Arguments are the channel's THR, PRE, LONG, SUM_SHIFT,
+// ENERGY_SHIFT and ENERGY_OFFSET, the loop's E_c, H, a and b, and the gain
+// factor f in effect. The channel's Compton settings, shape and baseline
+// are those set in the generator (the mode itself may be off).
+//
+// A noiseless gamma pulse of smeared energy x has the peak
+// f x codes_per_kev x x on a constant baseline (polarity 0, no wander). Its
+// samples are rounded as the generator rounds them, the trigger sample is
+// the first at or above THR, and its long sum is
+// sat21(floor(sum / 2^SUM_SHIFT)) over LONG samples from PRE before the
+// trigger, with E = floor(long x G / 2^ENERGY_SHIFT) + ENERGY_OFFSET. The
+// sums are averaged over 16 phases of the pulse start within a sample. The
+// smeared spectrum is tabulated from dsigma/dT in 2,048 bins of T.
+//
+// pg_lock_fractions returns the fraction of the channel's Compton gammas
+// with E in [E_c - H, E_c) (*low), in [E_c, E_c + H) (*high), and their sum,
+// at gain G. Pulses below THR count in the total and in neither window.
+//
+// pg_lock_gain returns G* with N_high / N_low = a / b, found by bisection
+// on b N_high - a N_low after a scan from half to twice the gain that puts
+// the long sum of T_max at E_c, or -1 when no crossing lies in that range.
+// Pile-up, the trained model's classification and noise are left out, so
+// the lock point of a run is near G*, not at it. Both return -1 for
+// settings out of range.
+double pg_lock_fractions(int ch, int threshold, int pre, int long_gate, int sum_shift,
+                         int energy_shift, int energy_offset, int edge_energy, int half,
+                         double gain, double factor, double *low, double *high);
+double pg_lock_gain(int ch, int threshold, int pre, int long_gate, int sum_shift, int energy_shift,
+                    int energy_offset, int edge_energy, int half, int low_weight, int high_weight,
+                    double factor);
+
 #ifdef __cplusplus
 }
 #endif

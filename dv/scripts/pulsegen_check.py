@@ -62,7 +62,8 @@ def main():
 
     new_check = out_dir / "pulsegen_check"
     old_check = out_dir / "pulsegen_check_baseline"
-    if not compile_check(new_check, [ROOT / GENERATOR], ROOT / "dv/gen"):
+    if not compile_check(new_check, [ROOT / GENERATOR, ROOT / "dv/gen/cm_pulsegen_compton.c"],
+                         ROOT / "dv/gen"):
         return fail("check does not build")
     if not compile_check(old_check, [old_dir / "cm_pulsegen.c"], old_dir, ["-DPG_BASELINE"]):
         return fail("baseline check does not build")

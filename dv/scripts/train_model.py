@@ -54,7 +54,8 @@ def build_tools(work):
     work.mkdir(parents=True, exist_ok=True)
     flags = ["gcc", "-std=c99", "-O2", "-Wall"]
     subprocess.run(flags + ["-o", str(work / "pg_dump"), str(ROOT / "dv/gen/pg_dump.c"),
-                            str(ROOT / "dv/gen/cm_pulsegen.c"), "-lm"], check=True)
+                            str(ROOT / "dv/gen/cm_pulsegen.c"),
+                            str(ROOT / "dv/gen/cm_pulsegen_compton.c"), "-lm"], check=True)
     subprocess.run(flags + ["-o", str(work / "cm_feature_dump"),
                             str(ROOT / "dv/model/cm_feature_dump.c"),
                             str(ROOT / "dv/model/cm_model.c"),
@@ -63,7 +64,8 @@ def build_tools(work):
                             str(ROOT / "dv/model/cm_model_class.c"),
                             str(ROOT / "dv/model/cm_model_front.c"),
                             str(ROOT / "dv/model/cm_feature_vectors.c"),
-                            str(ROOT / "dv/gen/cm_pulsegen.c"), "-lm"], check=True)
+                            str(ROOT / "dv/gen/cm_pulsegen.c"),
+                            str(ROOT / "dv/gen/cm_pulsegen_compton.c"), "-lm"], check=True)
 
 
 def pulses(work, name, seed, samples, rate, apb=None):

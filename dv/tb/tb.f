@@ -22,4 +22,5 @@ dv/model/cm_model_tof.c
 dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/gen/cm_pulsegen.c
+dv/gen/cm_pulsegen_compton.c
 dv/tb/cm_tb_header.c

@@ -20,3 +20,4 @@ dv/model/cm_model_class.c
 dv/model/cm_model_front.c
 dv/model/cm_feature_vectors.c
 dv/gen/cm_pulsegen.c
+dv/gen/cm_pulsegen_compton.c
