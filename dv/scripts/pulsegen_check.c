@@ -9,9 +9,11 @@
 #include <string.h>
 
 #include "cm_pulsegen.h"
+#include "pulsegen_check.h"
 
-#define CHANNELS    16
-#define SAMPLE_RATE 266.6666666666667e6
+#if defined(PG_BASELINE) && !defined(PG_NO_COMPTON)
+#define PG_NO_COMPTON
+#endif
 
 // ============================================================================
 // Streams
@@ -60,6 +62,22 @@ static int streams(unsigned seed, long samples, const char *path, const char *mo
     pg_flight_set(3, "flight_mean", -5.0);
     pg_flight_set(3, "rate_cps", 5.0e5);
   }
+#ifndef PG_NO_COMPTON
+  // Modes set and then cleared, or set to the identity, must leave the
+  // streams as they were
+  if (!strcmp(mode, "compton_zero")) {
+    pg_compton(-1, 1, 661.657, 0.12, 477.0, 4.0);
+    pg_compton(-1, 0, 661.657, 0.12, 477.0, 4.0);
+  } else if (!strcmp(mode, "gain_zero")) {
+    pg_gain_ramp(-1, 0.9, 1.1, 100.0, 1000.0);
+    pg_gain_ramp(-1, 1.0, 1.0, 100.0, 1000.0);
+    pg_gain_step(3, 1.0, 1.0, 200.0);
+  } else if (!strcmp(mode, "compton_on")) {
+    pg_compton(-1, 1, 661.657, 0.12, 477.0, 4.0);
+  } else if (!strcmp(mode, "gain_on")) {
+    pg_gain_ramp(-1, 1.0, 1.05, 0.0, (double)samples);
+  }
+#endif
 #else
   (void)mode;
 #endif
@@ -94,9 +112,9 @@ static int streams(unsigned seed, long samples, const char *path, const char *mo
 // ============================================================================
 // Checks
 // ============================================================================
-static int failures;
+int failures;
 
-static void check(const char *name, double seen, double expected, double bound) {
+void check(const char *name, double seen, double expected, double bound) {
   int pass = fabs(seen - expected) <= bound;
   printf("%-40s seen %12.6f expected %12.6f bound %10.6f  %s\n", name, seen, expected, bound,
          pass ? "ok" : "FAIL");
@@ -105,7 +123,7 @@ static void check(const char *name, double seen, double expected, double bound) 
   }
 }
 
-static void check_true(const char *name, int pass, const char *detail) {
+void check_true(const char *name, int pass, const char *detail) {
   printf("%-40s %s  %s\n", name, detail, pass ? "ok" : "FAIL");
   if (!pass) {
     failures++;
@@ -637,12 +655,24 @@ int main(int argc, char **argv) {
     printf("flight checks: %d failures\n", failures);
     return failures != 0;
   }
+#ifndef PG_NO_COMPTON
+  if (argc == 2 && !strcmp(argv[1], "compton")) {
+    compton_checks();
+    printf("compton checks: %d failures\n", failures);
+    return failures != 0;
+  }
+#endif
 #endif
   fprintf(stderr,
-          "usage: pulsegen_check streams SEED SAMPLES FILE off|zero|on|flight_zero|flight_on\n");
+          "usage: pulsegen_check streams SEED SAMPLES FILE MODE\n"
+          "       MODE off, zero, on, flight_zero, flight_on, compton_zero, gain_zero,\n"
+          "       compton_on or gain_on\n");
 #ifndef PG_BASELINE
   fprintf(stderr, "       pulsegen_check bursts\n");
   fprintf(stderr, "       pulsegen_check flights\n");
+#endif
+#ifndef PG_NO_COMPTON
+  fprintf(stderr, "       pulsegen_check compton\n");
 #endif
   return 2;
 }
