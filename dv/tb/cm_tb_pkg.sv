@@ -110,6 +110,29 @@ package cm_tb_pkg;
   import "DPI-C" function int pg_flight_truth(input int index, output real start, output real flight);
   import "DPI-C" function int pg_flight_route(input int index, output int start_channel, output int stop_channel);
 
+  // Compton gammas, gain factors and the ideal lock gain
+  import "DPI-C" function void pg_compton(
+    input int ch, input int on, input real line_kev, input real resolution,
+    input real reference_kev, input real codes_per_kev);
+  import "DPI-C" function real pg_compton_edge(input real line_kev);
+  import "DPI-C" function int pg_truth_energy(
+    input int ch, input int index, output real deposit, output real smeared, output real factor);
+  import "DPI-C" function void pg_gain_constant(input int ch, input real factor);
+  import "DPI-C" function void pg_gain_ramp(
+    input int ch, input real start_factor, input real end_factor, input real start_sample,
+    input real span_samples);
+  import "DPI-C" function void pg_gain_step(
+    input int ch, input real start_factor, input real end_factor, input real at_sample);
+  import "DPI-C" function real pg_gain_at(input int ch, input real sample);
+  import "DPI-C" function real pg_lock_fractions(
+    input int ch, input int threshold, input int pre, input int long_gate, input int sum_shift,
+    input int energy_shift, input int energy_offset, input int edge_energy, input int half,
+    input real gain, input real factor, output real low, output real high);
+  import "DPI-C" function real pg_lock_gain(
+    input int ch, input int threshold, input int pre, input int long_gate, input int sum_shift,
+    input int energy_shift, input int energy_offset, input int edge_energy, input int half,
+    input int low_weight, input int high_weight, input real factor);
+
   // ==========================================================================
   // Timing inside a cycle
   // ==========================================================================
