@@ -615,13 +615,17 @@ module tb_cm_gain;
     enter_reset();
   end
 
+  // Busy may follow a record at the input while reset holds, because it
+  // covers the record combinationally and the pipeline behind it is empty
+  function automatic bit reset_outputs();
+    return !$isunknown({gain, accum, limit, busy}) && gain == {NUM_CHAN{GAIN_VALUE_W'(RESET_GAIN)}}
+        && accum == '0 && limit == '0 && (!busy || decision.valid);
+  endfunction
+
   always @(posedge clk) begin
     edge_count++;
     if (!rst_n) begin
-      if ($isunknown(
-              {gain, accum, limit, busy}
-          ) || gain != {NUM_CHAN{GAIN_VALUE_W'(RESET_GAIN)}} || accum != '0 || limit != '0 ||
-              busy) begin
+      if (!reset_outputs()) begin
         fail($sformatf("in reset: G %h A %h limit %b busy %b", gain, accum, limit, busy));
       end
       track_settings(edge_count, 1'b0);
@@ -953,8 +957,7 @@ module tb_cm_gain;
     endcase
     rst_n = 1'b0;
     #0.01;
-    check(gain == {NUM_CHAN{GAIN_VALUE_W'(RESET_GAIN)}} && accum == '0 && limit == '0 && !busy,
-          $sformatf(
+    check(reset_outputs(), $sformatf(
           "just after reset is asserted: G %h A %h limit %b busy %b", gain, accum, limit, busy));
     resets++;
     repeat (hold_edges) begin
