@@ -134,8 +134,9 @@
     endcase
   endfunction
 
-  function automatic bit gain_window_legal(longint edge_value, longint half);
-    return edge_value - half >= longint'(GAIN_ENERGY_LOW) && edge_value + half <= longint'(GAIN_ENERGY_HIGH);
+  function automatic bit gain_window_legal(int edge_value, int half);
+    return longint'(edge_value) - longint'(half) >= longint'(GAIN_ENERGY_LOW)
+           && longint'(edge_value) + longint'(half) <= longint'(GAIN_ENERGY_HIGH);
   endfunction
 
   function automatic int gain_channel_of(int addr);
@@ -170,7 +171,7 @@
       end
       REG_GAIN_HALF: begin
         if ((merged & 'h1F_FFFF) == 0) return 1'b1;
-        if (!gain_window_legal(gain_edge, merged & 'h1F_FFFF)) return 1'b1;
+        if (!gain_window_legal(gain_edge, int'(merged & 'h1F_FFFF))) return 1'b1;
       end
       REG_GAIN_WEIGHT: begin
         if ((merged & 'hFF) == 0 || ((merged >> 8) & 'hFF) == 0) return 1'b1;
@@ -380,11 +381,11 @@
   // Pulse placement
   // ==========================================================================
   function automatic longint gain_slot_edge(int ch, longint port);
-    return port + (((port + 1) % 2) == longint'(ch % 2) ? 1 : 2);
+    return port + (((port + 1) % 2) == longint'(ch) % 2 ? 1 : 2);
   endfunction
 
   function automatic longint gain_hold_edge(int ch, longint port);
-    return gain_slot_edge(ch, port) + 2 * longint'(gain_long[ch] - gain_pre[ch]) + 102;
+    return gain_slot_edge(ch, port) + 2 * (longint'(gain_long[ch]) - longint'(gain_pre[ch])) + 102;
   endfunction
 
   // First edge at or after `from` on which the channel's samples arrive

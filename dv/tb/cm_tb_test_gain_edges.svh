@@ -185,7 +185,7 @@
     gain_set_energy(0, 30000, 15, 0);
     gain_set_energy(9, 1000, 10, 0);
     gain_set_energy(10, 1000, 10, 0);
-    gain_set(REG_GAIN_CTRL, 16'h0601);
+    gain_set(REG_GAIN_CTRL, 'h0601);
     gain_start(label);
     gain_sequence(0, "LHLHHLHHLLHHHHH", 10, 40);
     gain_sequence(9, "LLLLL", 13, 40);
@@ -211,7 +211,7 @@
     gain_set_energy(5, 0, 8, high_energy);
     gain_set_energy(6, GAIN_G_MAX, 31, low_energy);
     gain_set_energy(7, GAIN_G_MAX - 1, 31, low_energy);
-    gain_set(REG_GAIN_CTRL, 16'h00EA);
+    gain_set(REG_GAIN_CTRL, 'h00EA);
     gain_start(label);
     gain_sequence(1, "LLL", 10, 40);
     gain_sequence(3, "HHHHHH", 13, 40);
@@ -239,7 +239,7 @@
     gain_set(REG_GAIN_LIMIT, 'hFFFF);
     gain_irq_clear();
     gain_set_energy(8, 0, 8, low_energy);
-    gain_set(REG_GAIN_CTRL, 16'h0720);
+    gain_set(REG_GAIN_CTRL, 'h0720);
     gain_start(label);
     gain_sequence(5, "HHH", 10, 40);
     gain_sequence(8, "LLL", 13, 40);
@@ -280,7 +280,7 @@
     planned = '{0, 3, 3, -6, -6, 0};
     for (int ch = 0; ch < 6; ch++) gain_set_energy(ch, 256, 31, ends[ch]);
     for (int ch = 6; ch < 9; ch++) gain_set_energy(ch, 256, 31, 3500);
-    gain_set(REG_GAIN_CTRL, 16'h01FF);
+    gain_set(REG_GAIN_CTRL, 'h01FF);
     gain_start(label);
     for (int ch = 0; ch < 7; ch++) gain_sequence(ch, "HHH", 10 + 3 * ch, 40);
     for (int index = 0; index < 3; index++) begin
@@ -305,7 +305,7 @@
     // channel 10, whose margin passes its threshold, decides neutron.
     label = "gain_edges class map";
     cm_tb.u_apb.write(REG_BASE_SCORE_3, 100);
-    cm_tb.u_apb.write(REG_CLASSES, (8'b00_01_10_01 << 8) | 4);
+    cm_tb.u_apb.write(REG_CLASSES, ('b00_01_10_01 << 8) | 4);
     cm_tb.u_apb.write(ch_reg(10, CH_SCORE_THRESHOLD), GAIN_ALL_NEUTRON);
     gain_channels(16'h0600);
     gain_gates(9, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
@@ -313,7 +313,7 @@
     gain_latency_min();
     gain_set_energy(9, 256, 31, 3500);
     gain_set_energy(10, 256, 31, 3500);
-    gain_set(REG_GAIN_CTRL, 16'h0600);
+    gain_set(REG_GAIN_CTRL, 'h0600);
     gain_start(label);
     gain_sequence(9, "HHH", 10, 40);
     gain_sequence(10, "HHH", 13, 40);
@@ -344,7 +344,7 @@
     gain_set_windows(GAIN_ENERGY_LOW + 1024, 1024);
     gain_set_energy(11, GAIN_G_MAX, 0, 0);
     gain_set_energy(12, 0, 0, -32768);
-    gain_set(REG_GAIN_CTRL, 16'h1800);
+    gain_set(REG_GAIN_CTRL, 'h1800);
     gain_start(label);
     fire(11, 10.0, 2000.0, 0);
     fire(11, 1200.0, 2000.0, 0);
@@ -373,7 +373,7 @@
     gain_set_energy(13, GAIN_G_MAX, 0, 0);
     gain_set_energy(14, gain, 0, offset);
     gain_set_energy(15, gain, 0, offset + 1);
-    gain_set(REG_GAIN_CTRL, 16'hE000);
+    gain_set(REG_GAIN_CTRL, 'hE000);
     gain_start(label);
     for (int ch = 13; ch < 16; ch++) gain_sequence(ch, "HH", 10 + 3 * ch, 40);
     samples(200 + latency / 2);

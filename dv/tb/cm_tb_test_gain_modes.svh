@@ -24,7 +24,6 @@
 
   task automatic gain_edges_modes();
     string label;
-    int    gain;
     int    accum;
     int    frozen_gain;
     int    frozen_accum;
@@ -39,7 +38,7 @@
 
     // Channel 9 keeps the G and A of the bounds test with tracking off
     label = "gain_edges modes frozen";
-    gain_set(REG_GAIN_CTRL, 16'h001F);
+    gain_set(REG_GAIN_CTRL, 'h001F);
     gain_live(9, label, frozen_gain, frozen_accum);
     gain_start(label);
     for (int ch = 0; ch < 5; ch++) gain_sequence(ch, "HHHHHHHHHHHH", 10 + 5 * ch, 30);
@@ -55,9 +54,9 @@
     gain_set(REG_GAIN_STEP, 2 | (GAIN_G_MAX << 16));
     for (int ch = 0; ch < 5; ch++) gain_expect_accum(ch, 12 * 255, label);
     label = "gain_edges modes GAIN_CTRL";
-    gain_set(REG_GAIN_CTRL, 16'h000F);
+    gain_set(REG_GAIN_CTRL, 'h000F);
     gain_expect_accum(4, 12 * 255, {label, " off"});
-    gain_set(REG_GAIN_CTRL, 16'h001F);
+    gain_set(REG_GAIN_CTRL, 'h001F);
     gain_expect_accum(4, 0, {label, " on"});
     gain_expect_accum(3, 12 * 255, {label, " on"});
 
@@ -129,7 +128,7 @@
     gain_set_weights(2, 2, 3);
     gain_set(REG_GAIN_STEP, 16 | (GAIN_G_MAX << 16));
     gain_set_energy(0, 256, 8, 0);
-    gain_set(REG_GAIN_CTRL, 16'h0001);
+    gain_set(REG_GAIN_CTRL, 'h0001);
     gain_start(label);
 
     // The calibration pulse leaves A at 2 and the round robin after channel 0

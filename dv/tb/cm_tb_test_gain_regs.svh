@@ -170,7 +170,7 @@
     gain_set_energy(2, 256, 8, 0);
     gain_set_energy(6, GAIN_G_MAX, 16, 0);
     gain_set_energy(7, GAIN_G_MAX, 16, 0);
-    gain_set(REG_GAIN_CTRL, 16'h00C4);
+    gain_set(REG_GAIN_CTRL, 'h00C4);
     gain_start(label);
 
     // Every loop setting and CH_ENERGY refused while running, GAIN_LIVE
@@ -245,7 +245,7 @@
       longint lag;
       reg_addr  = index < 2 ? REG_GAIN_LIMIT : REG_IRQ_STATUS;
       bit_index = index < 2 ? 6 : IRQ_GAIN_LIMIT;
-      lag       = GAIN_LAG_LIMIT - 1 + longint'(index % 2);
+      lag       = GAIN_LAG_LIMIT - 1 + longint'(index) % 2;
       what      = $sformatf("%s %s at t_d + %0d", label, index < 2 ? "GAIN_LIMIT" : "IRQ_STATUS", lag);
       samples(60);
       gain_write(REG_GAIN_LIMIT, 1 << 6, 'hF, 1'b0, what);
@@ -343,7 +343,7 @@
     gain_set_windows(3000, 2500);
     gain_set_weights(3, 2, 8);
     gain_set(REG_GAIN_STEP, 4 | (200 << 16));
-    gain_set(REG_GAIN_CTRL, 16'h00FF);
+    gain_set(REG_GAIN_CTRL, 'h00FF);
     gain_start(label);
     for (int ch = 0; ch < 8; ch++) pg_set(ch, "rate_cps", 400.0e3);
     cycles(edges);
