@@ -934,8 +934,8 @@ gain_all_gain_o        out    live gains from their flops, to cm_feat through
 gain_regs_accum_o      out    accumulators from their flops
 gain_regs_limit_o      out    one-cycle pulse of a channel whose step was cut
                               short or stopped by a bound
-gain_regs_busy_o       out    a decision between the input and the edge after
-                              its gain write
+gain_regs_busy_o       out    a record at the input, or a counted decision
+                              before the edge after its gain write
 =====================  =====  ==================================================
 
 Stage 0 is the decision register of cm_tree. cm_gain uses its valid bit,
@@ -982,7 +982,8 @@ gain_all_gain_o        written at t_d + 3, so an energy multiplier that loads
                        its gain at edge x >= t_d + 4 takes the new value
                        (G_1 = 4)
 gain_regs_limit_o      loaded at t_d + 3, high when sampled at t_d + 4 only
-gain_regs_busy_o       high when sampled at t_d + 1 to t_d + 4
+gain_regs_busy_o       high when sampled at t_d + 1, and for a counted
+                       decision up to t_d + 4
 regs_gain_command_i    loaded by cm_regs at the completion edge x of the
                        write, and G and A written at x + 1
 =====================  ========================================================

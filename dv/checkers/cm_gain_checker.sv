@@ -139,7 +139,8 @@ module cm_gain_checker
     assign full_down  = {1'b0, gain_q} - {1'b0, step_q};
 
     // The state of the edge before: what each stage did to this channel at
-    // that edge, and G and the bounds then
+    // that edge, and G and the bounds then. G of the edge before is reset
+    // with the unit, because a reset between two edges sets G at once.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         update_q  <= 1'b0;
@@ -148,6 +149,7 @@ module cm_gain_checker
         reload_q  <= 1'b0;
         command_q <= 1'b0;
         legal_q   <= 1'b0;
+        gain_q    <= GAIN_RESET;
       end else begin
         update_q  <= s1_valid_q && s1_channel_q == CHAN_W'(ch) && !command[ch];
         up_q      <= s2_up_q && s2_channel_q == CHAN_W'(ch) && !regs_gain_command_i.reload[ch];
@@ -155,11 +157,11 @@ module cm_gain_checker
         reload_q  <= regs_gain_command_i.reload[ch];
         command_q <= command[ch];
         legal_q   <= settings_legal;
+        gain_q    <= gain;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      gain_q       <= gain;
       bound_low_q  <= bound_low;
       bound_high_q <= bound_high;
       step_q       <= regs_gain_cfg_i.step;

@@ -120,6 +120,7 @@ module tb_cm_gain;
     int     energy;
     int     gain;
     bit     limit;
+    bit     counts;
   } flight_t;
 
   flight_t     ring             [int'(RING)];
@@ -403,10 +404,38 @@ module tb_cm_gain;
     return (ring[slot].at == at_edge) ? slot : -1;
   endfunction
 
+  // A gamma of an enabled channel in one of the windows, the only decision
+  // that changes A or G
+  function automatic bit counts_for_loop(input int ch, input int class_id, input int energy);
+    int edge_energy;
+    int half;
+    edge_energy = int'($signed(shadow_cfg.edge_energy));
+    half        = int'(shadow_cfg.half_width);
+    return class_id == int'(CLASS_GAMMA) && shadow_cfg.enable[ch] &&
+        energy >= edge_energy - half && energy < edge_energy + half;
+  endfunction
+
   // Some decision is still in the pipeline at edge at_edge
   function automatic bit in_flight(input longint at_edge);
     for (longint t = at_edge - BUSY_LAST; t <= at_edge - BUSY_FIRST; t++) begin
       if (ring_slot(t) >= 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Busy at edge at_edge: any record at the input, and a counted decision
+  // until the edge after its gain write. A decision that changes nothing
+  // leaves the pipeline after the input stage.
+  function automatic bit busy_at(input longint at_edge);
+    int slot;
+    if (ring_slot(at_edge - BUSY_FIRST) >= 0) begin
+      return 1'b1;
+    end
+    for (longint t = at_edge - BUSY_LAST; t < at_edge - BUSY_FIRST; t++) begin
+      slot = ring_slot(t);
+      if (slot >= 0 && ring[slot].counts) begin
         return 1'b1;
       end
     end
@@ -494,6 +523,8 @@ module tb_cm_gain;
       ring[slot].energy   = int'($signed(decision.pulse.features[FEAT_ENERGY]));
       ring[slot].gain     = 0;
       ring[slot].limit    = 1'b0;
+      ring[slot].counts   = counts_for_loop(ring[slot].channel, ring[slot].class_id,
+                                            ring[slot].energy);
       if (previous_at == decision_at - 1 && previous_channel == ring[slot].channel) begin
         adjacent_same++;
       end
@@ -519,7 +550,7 @@ module tb_cm_gain;
     if (slot >= 0 && ring[slot].limit) begin
       limit_expected[ring[slot].channel] = 1'b1;
     end
-    busy_expected = in_flight(at_edge);
+    busy_expected = busy_at(at_edge);
 
     // Outputs of the edge
     if (trace) begin
