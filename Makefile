@@ -140,7 +140,7 @@ synth: check-units
 # Four-channel proofs of the engine path, one task a job, longest first
 SBY          ?= sby
 FORMAL_TASKS ?= release_t3 msr arb rel_fine_cover cover_release msr_wide rel_fine_deep release_t2 rel_fine \
-                cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far
+                gain cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far gain_cover
 # Wall-clock budget of one task. In make ci the proofs run at a lower priority
 # beside coverage, where release_t3 and msr_wide, which close in under 600 s
 # alone, went past 900 s.

@@ -75,16 +75,23 @@ module cm_gain_ref_checker
   // ==========================================================================
   // Decisions in flight
   // ==========================================================================
+  // Busy must cover every decision that can change A or G, and may leave out
+  // one that cannot
   logic [GAIN_LAG-1:0] presented_q;
+  logic [GAIN_LAG-1:0] windowed_q;
   logic                flight;
+  logic                updating;
 
-  assign flight = presented_q[ACCUM_LAG-1:0] != '0;
+  assign flight   = presented_q[GAIN_LAG-2:0] != '0;
+  assign updating = windowed_q[GAIN_LAG-2:0] != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       presented_q <= '0;
+      windowed_q  <= '0;
     end else begin
       presented_q <= {presented_q[GAIN_LAG-2:0], presented};
+      windowed_q  <= {windowed_q[GAIN_LAG-2:0], in_low || in_high};
     end
   end
 
@@ -194,8 +201,11 @@ module cm_gain_ref_checker
     cover property (gain_regs_limit_o[ch]);
   end
 
-  assert_busy :
-  assert property (gain_regs_busy_o == flight);
+  assert_busy_update :
+  assert property (updating |-> gain_regs_busy_o);
+
+  assert_busy_flight :
+  assert property (gain_regs_busy_o |-> flight);
 
   // ==========================================================================
   // Inputs

@@ -19,6 +19,8 @@ msr_wide msr_fixed
 rel_fine
 rel_fine_cover
 rel_fine_deep
+gain
+gain_cover
 
 [options]
 arb: mode prove
@@ -43,6 +45,10 @@ rel_fine_cover: depth 16
 rel_fine_deep: mode cover
 rel_fine_deep: depth 26
 rel_fine_deep: skip 24
+gain: mode prove
+gain: depth 6
+gain_cover: mode cover
+gain_cover: depth 10
 
 [engines]
 arb: smtbmc yices
@@ -54,6 +60,8 @@ msr_fixed: smtbmc bitwuzla
 rel_fine: smtbmc bitwuzla
 rel_fine_cover: smtbmc yices
 rel_fine_deep: smtbmc bitwuzla
+gain: smtbmc yices
+gain_cover: smtbmc yices
 
 [script]
 arb: read_slang -D FORMAL -D SKIP_RELEASE -D SKIP_SWAP --top cm_formal_engine cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_arb.sv cm_rel.sv cm_formal_tree.sv cm_formal_checker.sv cm_formal_engine.sv
@@ -73,11 +81,17 @@ msr_wide: read_slang -D FORMAL -D MSR_FIXED_GATES -D MSR_PREDELAY=4 -D MSR_GATE=
 rel_fine: read_slang -D FORMAL -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
 rel_fine_cover: read_slang -D FORMAL -D FIXED_LATENCY=20 -D CYCLE_START=8176 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
 rel_fine_deep: read_slang -D FORMAL -D COVER_FOCUS -D FIXED_LATENCY=20 -D CYCLE_START=8186 --top tb_cm_formal_rel cm_pkg.sv cm_fifo.sv cm_ram_1r1w.sv cm_rel.sv cm_formal_rel.sv tb_cm_formal_rel.sv
+gain: read_slang -D FORMAL --top tb_cm_formal_gain cm_pkg.sv cm_gain.sv tb_cm_formal_gain.sv
+gain_cover: read_slang -D FORMAL --top tb_cm_formal_gain cm_pkg.sv cm_gain.sv tb_cm_formal_gain.sv
 msr: prep -top cm_formal_msr
 msr_fixed: prep -top cm_formal_msr
 rel_fine: prep -top tb_cm_formal_rel
 rel_fine_cover: prep -top tb_cm_formal_rel
 rel_fine_deep: prep -top tb_cm_formal_rel
+gain: prep -top tb_cm_formal_gain
+gain_cover: prep -top tb_cm_formal_gain
+gain: chformal -cover -remove
+gain_cover: chformal -assert -remove
 rel_fine: chformal -cover -remove
 rel_fine_cover: chformal -assert -remove */*u_checker.ah_* */*u_checker.g_ah_place*
 rel_fine_deep: chformal -assert -remove */*u_checker.ah_* */*u_checker.g_ah_place*
@@ -106,3 +120,5 @@ dv/checkers/cm_msr_checker.sv
 dv/formal/cm_formal_msr.sv
 dv/formal/cm_formal_rel.sv
 dv/formal/tb_cm_formal_rel.sv
+rtl/cm_gain.sv
+dv/formal/tb_cm_formal_gain.sv

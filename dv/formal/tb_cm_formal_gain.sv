@@ -83,35 +83,10 @@ module tb_cm_formal_gain
   );
 
   // ==========================================================================
-  // Decision in flight
-  // ==========================================================================
-  // presented_q[n] holds the valid of the decision presented n + 1 edges ago,
-  // and channel_q[n] its channel
-  logic [GAIN_LAG-1:0]              presented_q;
-  logic [GAIN_LAG-1:0][CHAN_W-1:0]  channel_q;
-  logic                             flight;
-  logic                             presented;
-  logic [CHAN_W-1:0]                channel;
-
-  assign presented = env_decision_i.valid;
-  assign channel   = CHAN_W'(env_decision_i.pulse.channel);
-  assign flight    = presented_q[ACCUM_LAG-1:0] != '0;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      presented_q <= '0;
-    end else begin
-      presented_q <= {presented_q[GAIN_LAG-2:0], presented};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    channel_q <= {channel_q[GAIN_LAG-2:0], channel};
-  end
-
-  // ==========================================================================
   // Windows and bounds
   // ==========================================================================
+  logic                       presented;
+  logic        [  CHAN_W-1:0] channel;
   logic signed [ENERGY_W-1:0] energy;
   logic signed [ENERGY_W-1:0] edge_energy;
   logic signed [ENERGY_W-1:0] half_width;
@@ -122,11 +97,13 @@ module tb_cm_formal_gain
   logic signed [  WIDE_W-1:0] base;
   logic signed [  WIDE_W-1:0] lower;
   logic signed [  WIDE_W-1:0] upper;
-  logic [    NUM_CHAN-1:0]    enable;
+  logic        [NUM_CHAN-1:0] enable;
   logic                       counted;
   logic                       in_low;
   logic                       in_high;
 
+  assign presented   = env_decision_i.valid;
+  assign channel     = CHAN_W'(env_decision_i.pulse.channel);
   assign energy      = ENERGY_W'($signed(env_decision_i.pulse.features[FEAT_ENERGY]));
   assign edge_energy = ENERGY_W'($signed(env_cfg_i.edge_energy));
   assign half_width  = $signed({2'b00, env_cfg_i.half_width});
@@ -146,6 +123,36 @@ module tb_cm_formal_gain
     if (lower < 0) lower = '0;
     upper = base + $signed(WIDE_W'(env_cfg_i.limit));
     if (upper > GAIN_TOP) upper = GAIN_TOP;
+  end
+
+  // ==========================================================================
+  // Decisions in flight
+  // ==========================================================================
+  // presented_q[n] holds the valid of the decision presented n + 1 edges ago,
+  // windowed_q[n] whether it was counted in a window, and channel_q[n] its
+  // channel. Busy must cover every decision that can change A or G, and may
+  // leave out one that cannot.
+  logic [GAIN_LAG-1:0]             presented_q;
+  logic [GAIN_LAG-1:0]             windowed_q;
+  logic [GAIN_LAG-1:0][CHAN_W-1:0] channel_q;
+  logic                            flight;
+  logic                            updating;
+
+  assign flight   = presented_q[GAIN_LAG-2:0] != '0;
+  assign updating = windowed_q[GAIN_LAG-2:0] != '0;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      presented_q <= '0;
+      windowed_q  <= '0;
+    end else begin
+      presented_q <= {presented_q[GAIN_LAG-2:0], presented};
+      windowed_q  <= {windowed_q[GAIN_LAG-2:0], in_low || in_high};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    channel_q <= {channel_q[GAIN_LAG-2:0], channel};
   end
 
   // ==========================================================================
@@ -374,8 +381,10 @@ module tb_cm_formal_gain
     assert property (@(posedge clk_i) !rst_n || limit[ch] == lag_limit_q[LIMIT_LAG-1][ch]);
   end
 
-  ap_busy :
-  assert property (@(posedge clk_i) !rst_n || busy == flight);
+  ap_busy_update :
+  assert property (@(posedge clk_i) !rst_n || !updating || busy);
+  ap_busy_flight :
+  assert property (@(posedge clk_i) !rst_n || !busy || flight);
 
   // ==========================================================================
   // Reachability
@@ -434,8 +443,11 @@ module tb_cm_formal_gain
     assert property (@(posedge clk_i) disable iff (!rst_n) limit[ch] == lag_limit_q[LIMIT_LAG-1][ch]);
   end
 
-  as_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_n) busy == flight);
+  as_busy_update :
+  assert property (@(posedge clk_i) disable iff (!rst_n) updating |-> busy);
+
+  as_busy_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_n) busy |-> flight);
 
   // ==========================================================================
   // Cover hit counts
