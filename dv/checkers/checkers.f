@@ -22,3 +22,4 @@ dv/checkers/cm_tof_checker.sv
 dv/checkers/cm_rel_fine_checker.sv
 dv/checkers/cm_tof_port_checker.sv
 dv/checkers/cm_gain_checker.sv
+dv/checkers/cm_gain_ref_checker.sv

@@ -170,9 +170,13 @@ module cm_gain_ref_checker
       end else begin
         accum_q     <= clear ? '0 : GAIN_ACCUM_W'(accum_next);
         gain_q      <= reload ? regs_gain_base_i[ch] : GAIN_VALUE_W'(gain_next);
-        accum_lag_q <= clear ? '0 : {accum_lag_q[ACCUM_LAG-3:0], accum_q};
-        gain_lag_q  <= reload ? {(GAIN_LAG - 1) {regs_gain_base_i[ch]}} : {gain_lag_q[GAIN_LAG-3:0], gain_q};
         limit_lag_q <= {limit_lag_q[LIMIT_LAG-2:0], stopped};
+        for (int stage = 0; stage < ACCUM_LAG - 1; stage++) begin
+          accum_lag_q[stage] <= clear ? '0 : stage == 0 ? accum_q : accum_lag_q[stage-1];
+        end
+        for (int stage = 0; stage < GAIN_LAG - 1; stage++) begin
+          gain_lag_q[stage] <= reload ? regs_gain_base_i[ch] : stage == 0 ? gain_q : gain_lag_q[stage-1];
+        end
       end
     end
 

@@ -586,6 +586,10 @@ module tb_cm_formal_gain
   endfunction
   /* verilator lint_on WIDTHTRUNC */
 
+  // The new settings are compared with the old ones within the same edge
+  gain_cfg_t next_settings;
+
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       env_decision_i <= '0;
@@ -603,17 +607,33 @@ module tb_cm_formal_gain
         quiet_edges    <= 0;
       end else begin
         quiet_edges <= quiet_edges + 1;
-        // The edge driven now is at least ACCUM_LAG + 1 edges after the
-        // last decision, so none is in flight in its cycle
-        if (quiet_edges >= ACCUM_LAG) begin
-          if ($urandom_range(3) == 0) env_cfg_i <= random_settings(run);
-          for (int ch = 0; ch < NUM_CHAN; ch++) begin
-            if ($urandom_range(7) == 0) env_base_i[ch] <= random_base();
-          end
+        // The cycle driven now comes at least GAIN_LAG edges after the last
+        // decision, so none is in flight in it
+        if (quiet_edges >= GAIN_LAG - 1) begin
           if ($urandom_range(2) == 0) begin
             env_command_i.reload[NUM_CHAN-1:0] <= NUM_CHAN'($urandom()) & NUM_CHAN'($urandom());
             env_command_i.clear[NUM_CHAN-1:0]  <= NUM_CHAN'($urandom());
             commands                           <= commands + 1;
+          end
+
+          // As the registers do, a new window, weight or threshold clears
+          // every A and a new G_0 reloads its channel, in the same cycle
+          if ($urandom_range(3) == 0) begin
+            next_settings = random_settings(run);
+            env_cfg_i <= next_settings;
+            if (next_settings.edge_energy != env_cfg_i.edge_energy ||
+                next_settings.half_width != env_cfg_i.half_width ||
+                next_settings.low_weight != env_cfg_i.low_weight ||
+                next_settings.high_weight != env_cfg_i.high_weight ||
+                next_settings.threshold != env_cfg_i.threshold) begin
+              env_command_i.clear[NUM_CHAN-1:0] <= '1;
+            end
+          end
+          for (int ch = 0; ch < NUM_CHAN; ch++) begin
+            if ($urandom_range(7) == 0) begin
+              env_base_i[ch]            <= random_base();
+              env_command_i.reload[ch] <= 1'b1;
+            end
           end
         end
         if (quiet_edges >= GAP) burst_left <= $urandom_range(300, 1);
@@ -621,6 +641,7 @@ module tb_cm_formal_gain
       if (env_decision_i.valid) offered <= offered + 1;
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   // ==========================================================================
   // Run
