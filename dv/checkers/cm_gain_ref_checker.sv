@@ -27,10 +27,16 @@ module cm_gain_ref_checker
   localparam int unsigned ENERGY_W = FEATURE_W + 2;
   localparam int unsigned WIDE_W = GAIN_VALUE_W + 2;
 
-  // Lags of the outputs behind the edge t_d of a decision
+  // Lags of the outputs behind the edge t_d of a decision. The decision
+  // register of the engine is loaded at t_d, so the checker samples the
+  // valid one edge later, and each output lags that edge by its stages.
+  localparam int unsigned SAMPLE_LAG = 1;
   localparam int unsigned ACCUM_LAG = 3;
   localparam int unsigned GAIN_LAG = 4;
   localparam int unsigned LIMIT_LAG = 4;
+  localparam int unsigned ACCUM_STAGES = ACCUM_LAG - SAMPLE_LAG;
+  localparam int unsigned GAIN_STAGES = GAIN_LAG - SAMPLE_LAG;
+  localparam int unsigned LIMIT_STAGES = LIMIT_LAG - SAMPLE_LAG;
 
   localparam logic signed [WIDE_W-1:0] GAIN_TOP = WIDE_W'((1 << GAIN_VALUE_W) - 1);
   localparam logic signed [ENERGY_W-1:0] ENERGY_MIN = -ENERGY_W'(1 << (FEATURE_W - 1));
@@ -75,23 +81,24 @@ module cm_gain_ref_checker
   // ==========================================================================
   // Decisions in flight
   // ==========================================================================
-  // Busy must cover every decision that can change A or G, and may leave out
-  // one that cannot
-  logic [GAIN_LAG-1:0] presented_q;
-  logic [GAIN_LAG-1:0] windowed_q;
-  logic                flight;
-  logic                updating;
+  // Busy is high at the edge that samples a decision. It must stay high to
+  // the edge after the gain write of every decision that can change A or G,
+  // and may drop earlier for one that cannot.
+  logic [GAIN_STAGES-1:0] presented_q;
+  logic [GAIN_STAGES-1:0] windowed_q;
+  logic                   flight;
+  logic                   updating;
 
-  assign flight   = presented_q[GAIN_LAG-2:0] != '0;
-  assign updating = windowed_q[GAIN_LAG-2:0] != '0;
+  assign flight   = presented_q != '0;
+  assign updating = windowed_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       presented_q <= '0;
       windowed_q  <= '0;
     end else begin
-      presented_q <= {presented_q[GAIN_LAG-2:0], presented};
-      windowed_q  <= {windowed_q[GAIN_LAG-2:0], in_low || in_high};
+      presented_q <= {presented_q[GAIN_STAGES-2:0], presented};
+      windowed_q  <= {windowed_q[GAIN_STAGES-2:0], in_low || in_high};
     end
   end
 
@@ -105,9 +112,9 @@ module cm_gain_ref_checker
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
     logic        [GAIN_ACCUM_W-1:0]                   accum_q;
     logic        [GAIN_VALUE_W-1:0]                   gain_q;
-    logic        [   ACCUM_LAG-2:0][GAIN_ACCUM_W-1:0] accum_lag_q;
-    logic        [    GAIN_LAG-2:0][GAIN_VALUE_W-1:0] gain_lag_q;
-    logic        [   LIMIT_LAG-1:0]                   limit_lag_q;
+    logic        [ACCUM_STAGES-2:0][GAIN_ACCUM_W-1:0] accum_lag_q;
+    logic        [ GAIN_STAGES-2:0][GAIN_VALUE_W-1:0] gain_lag_q;
+    logic        [LIMIT_STAGES-1:0]                   limit_lag_q;
     logic signed [      WIDE_W-1:0]                   sum;
     logic signed [      WIDE_W-1:0]                   accum_next;
     logic signed [      WIDE_W-1:0]                   gain_now;
@@ -165,16 +172,16 @@ module cm_gain_ref_checker
         accum_q     <= '0;
         gain_q      <= GAIN_RESET;
         accum_lag_q <= '0;
-        gain_lag_q  <= {(GAIN_LAG - 1) {GAIN_RESET}};
+        gain_lag_q  <= {(GAIN_STAGES - 1) {GAIN_RESET}};
         limit_lag_q <= '0;
       end else begin
         accum_q     <= clear ? '0 : GAIN_ACCUM_W'(accum_next);
         gain_q      <= reload ? regs_gain_base_i[ch] : GAIN_VALUE_W'(gain_next);
-        limit_lag_q <= {limit_lag_q[LIMIT_LAG-2:0], stopped};
-        for (int stage = 0; stage < ACCUM_LAG - 1; stage++) begin
+        limit_lag_q <= {limit_lag_q[LIMIT_STAGES-2:0], stopped};
+        for (int stage = 0; stage < ACCUM_STAGES - 1; stage++) begin
           accum_lag_q[stage] <= clear ? '0 : stage == 0 ? accum_q : accum_lag_q[stage-1];
         end
-        for (int stage = 0; stage < GAIN_LAG - 1; stage++) begin
+        for (int stage = 0; stage < GAIN_STAGES - 1; stage++) begin
           gain_lag_q[stage] <= reload ? regs_gain_base_i[ch] : stage == 0 ? gain_q : gain_lag_q[stage-1];
         end
       end
@@ -184,16 +191,16 @@ module cm_gain_ref_checker
     // Outputs against the reference
     // ========================================================================
     assert_accum_lag :
-    assert property (gain_regs_accum_o[ch] == accum_lag_q[ACCUM_LAG-2]);
+    assert property (gain_regs_accum_o[ch] == accum_lag_q[ACCUM_STAGES-2]);
 
     assert_gain_lag :
-    assert property (gain_all_gain_o[ch] == gain_lag_q[GAIN_LAG-2]);
+    assert property (gain_all_gain_o[ch] == gain_lag_q[GAIN_STAGES-2]);
 
     assert_limit_pulse :
-    assert property (stopped |-> ##(LIMIT_LAG) gain_regs_limit_o[ch]);
+    assert property (stopped |-> ##(LIMIT_STAGES) gain_regs_limit_o[ch]);
 
     assert_limit_only :
-    assert property (gain_regs_limit_o[ch] == limit_lag_q[LIMIT_LAG-1]);
+    assert property (gain_regs_limit_o[ch] == limit_lag_q[LIMIT_STAGES-1]);
 
     cover_step_up :
     cover property (up && gain_now < upper);
@@ -206,10 +213,10 @@ module cm_gain_ref_checker
   end
 
   assert_busy_update :
-  assert property (updating |-> gain_regs_busy_o);
+  assert property (presented || updating |-> gain_regs_busy_o);
 
   assert_busy_flight :
-  assert property (gain_regs_busy_o |-> flight);
+  assert property (gain_regs_busy_o |-> presented || flight);
 
   // ==========================================================================
   // Inputs

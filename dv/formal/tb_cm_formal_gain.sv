@@ -31,10 +31,16 @@ module tb_cm_formal_gain
   localparam int unsigned ENERGY_W = FEATURE_W + 2;
   localparam int unsigned WIDE_W   = GAIN_VALUE_W + 2;
 
-  // Lags of the outputs behind the edge t_d of a decision
-  localparam int unsigned ACCUM_LAG = 3;
-  localparam int unsigned GAIN_LAG  = 4;
-  localparam int unsigned LIMIT_LAG = 4;
+  // Lags of the outputs behind the edge t_d of a decision. The decision
+  // register of the engine is loaded at t_d, so the harness samples the
+  // valid one edge later, and each output lags that edge by its stages.
+  localparam int unsigned SAMPLE_LAG   = 1;
+  localparam int unsigned ACCUM_LAG    = 3;
+  localparam int unsigned GAIN_LAG     = 4;
+  localparam int unsigned LIMIT_LAG    = 4;
+  localparam int unsigned ACCUM_STAGES = ACCUM_LAG - SAMPLE_LAG;
+  localparam int unsigned GAIN_STAGES  = GAIN_LAG - SAMPLE_LAG;
+  localparam int unsigned LIMIT_STAGES = LIMIT_LAG - SAMPLE_LAG;
 
   localparam logic signed [  WIDE_W-1:0] GAIN_TOP   = WIDE_W'((1 << GAIN_VALUE_W) - 1);
   localparam logic signed [ENERGY_W-1:0] ENERGY_MIN = -ENERGY_W'(1 << (FEATURE_W - 1));
@@ -128,31 +134,32 @@ module tb_cm_formal_gain
   // ==========================================================================
   // Decisions in flight
   // ==========================================================================
-  // presented_q[n] holds the valid of the decision presented n + 1 edges ago,
+  // presented_q[n] holds the valid of the decision sampled n + 1 edges ago,
   // windowed_q[n] whether it was counted in a window, and channel_q[n] its
-  // channel. Busy must cover every decision that can change A or G, and may
-  // leave out one that cannot.
-  logic [GAIN_LAG-1:0]             presented_q;
-  logic [GAIN_LAG-1:0]             windowed_q;
-  logic [GAIN_LAG-1:0][CHAN_W-1:0] channel_q;
-  logic                            flight;
-  logic                            updating;
+  // channel. Busy is high at the edge that samples a decision. It must stay
+  // high to the edge after the gain write of every decision that can change
+  // A or G, and may drop earlier for one that cannot.
+  logic [GAIN_STAGES-1:0]             presented_q;
+  logic [GAIN_STAGES-1:0]             windowed_q;
+  logic [GAIN_STAGES-1:0][CHAN_W-1:0] channel_q;
+  logic                               flight;
+  logic                               updating;
 
-  assign flight   = presented_q[GAIN_LAG-2:0] != '0;
-  assign updating = windowed_q[GAIN_LAG-2:0] != '0;
+  assign flight   = presented_q != '0;
+  assign updating = windowed_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       presented_q <= '0;
       windowed_q  <= '0;
     end else begin
-      presented_q <= {presented_q[GAIN_LAG-2:0], presented};
-      windowed_q  <= {windowed_q[GAIN_LAG-2:0], in_low || in_high};
+      presented_q <= {presented_q[GAIN_STAGES-2:0], presented};
+      windowed_q  <= {windowed_q[GAIN_STAGES-2:0], in_low || in_high};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    channel_q <= {channel_q[GAIN_LAG-2:0], channel};
+    channel_q <= {channel_q[GAIN_STAGES-2:0], channel};
   end
 
   // ==========================================================================
@@ -231,9 +238,9 @@ module tb_cm_formal_gain
   // ==========================================================================
   // Stage n holds the reference of n + 1 edges ago. A command reaches every
   // stage at once, because it comes only while no decision is in flight.
-  logic [ACCUM_LAG-2:0][NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] lag_accum_q;
-  logic [ GAIN_LAG-2:0][NUM_CHAN-1:0][GAIN_VALUE_W-1:0] lag_gain_q;
-  logic [LIMIT_LAG-1:0][NUM_CHAN-1:0]                   lag_limit_q;
+  logic [ACCUM_STAGES-2:0][NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] lag_accum_q;
+  logic [ GAIN_STAGES-2:0][NUM_CHAN-1:0][GAIN_VALUE_W-1:0] lag_gain_q;
+  logic [LIMIT_STAGES-1:0][NUM_CHAN-1:0]                   lag_limit_q;
   logic [NUM_CHAN-1:0]                                  limit_now;
 
   always_comb begin
@@ -244,19 +251,19 @@ module tb_cm_formal_gain
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       lag_accum_q <= '0;
-      lag_gain_q  <= {(GAIN_LAG - 1) * NUM_CHAN{GAIN_RESET}};
+      lag_gain_q  <= {(GAIN_STAGES - 1) * NUM_CHAN{GAIN_RESET}};
       lag_limit_q <= '0;
     end else begin
-      lag_limit_q <= {lag_limit_q[LIMIT_LAG-2:0], limit_now};
+      lag_limit_q <= {lag_limit_q[LIMIT_STAGES-2:0], limit_now};
       for (int ch = 0; ch < NUM_CHAN; ch++) begin
-        for (int stage = 0; stage < ACCUM_LAG - 1; stage++) begin
+        for (int stage = 0; stage < ACCUM_STAGES - 1; stage++) begin
           if (env_command_i.reload[ch] || env_command_i.clear[ch]) begin
             lag_accum_q[stage][ch] <= '0;
           end else begin
             lag_accum_q[stage][ch] <= stage == 0 ? ref_accum_q[ch] : lag_accum_q[stage-1][ch];
           end
         end
-        for (int stage = 0; stage < GAIN_LAG - 1; stage++) begin
+        for (int stage = 0; stage < GAIN_STAGES - 1; stage++) begin
           if (env_command_i.reload[ch]) begin
             lag_gain_q[stage][ch] <= env_base_i[ch];
           end else begin
@@ -304,14 +311,14 @@ module tb_cm_formal_gain
   // ==========================================================================
   // Each event of the reference is delayed to the edge where the outputs
   // show it
-  logic [GAIN_LAG-1:0] up_q;
-  logic [GAIN_LAG-1:0] down_q;
-  logic [GAIN_LAG-1:0] short_up_q;
-  logic [GAIN_LAG-1:0] short_down_q;
-  logic [GAIN_LAG-1:0] stop_up_q;
-  logic [GAIN_LAG-1:0] stop_down_q;
-  logic [GAIN_LAG-1:0] accum_top_q;
-  logic [GAIN_LAG-1:0] accum_bottom_q;
+  logic [GAIN_STAGES-1:0] up_q;
+  logic [GAIN_STAGES-1:0] down_q;
+  logic [GAIN_STAGES-1:0] short_up_q;
+  logic [GAIN_STAGES-1:0] short_down_q;
+  logic [GAIN_STAGES-1:0] stop_up_q;
+  logic [GAIN_STAGES-1:0] stop_down_q;
+  logic [GAIN_STAGES-1:0] accum_top_q;
+  logic [GAIN_STAGES-1:0] accum_bottom_q;
   logic                reload_q;
   logic                clear_q;
   logic                stepped_twice;
@@ -339,21 +346,21 @@ module tb_cm_formal_gain
       reload_q       <= 1'b0;
       clear_q        <= 1'b0;
     end else begin
-      up_q           <= {up_q[GAIN_LAG-2:0], presented && step_up};
-      down_q         <= {down_q[GAIN_LAG-2:0], presented && step_down};
-      short_up_q     <= {short_up_q[GAIN_LAG-2:0], presented && step_up && old_gain < upper && limited};
-      short_down_q   <= {short_down_q[GAIN_LAG-2:0], presented && step_down && old_gain > lower && limited};
-      stop_up_q      <= {stop_up_q[GAIN_LAG-2:0], presented && step_up && old_gain >= upper};
-      stop_down_q    <= {stop_down_q[GAIN_LAG-2:0], presented && step_down && old_gain <= lower};
-      accum_top_q    <= {accum_top_q[GAIN_LAG-2:0], presented && new_accum == threshold - 1};
-      accum_bottom_q <= {accum_bottom_q[GAIN_LAG-2:0], presented && new_accum == 1 - threshold};
+      up_q           <= {up_q[GAIN_STAGES-2:0], presented && step_up};
+      down_q         <= {down_q[GAIN_STAGES-2:0], presented && step_down};
+      short_up_q     <= {short_up_q[GAIN_STAGES-2:0], presented && step_up && old_gain < upper && limited};
+      short_down_q   <= {short_down_q[GAIN_STAGES-2:0], presented && step_down && old_gain > lower && limited};
+      stop_up_q      <= {stop_up_q[GAIN_STAGES-2:0], presented && step_up && old_gain >= upper};
+      stop_down_q    <= {stop_down_q[GAIN_STAGES-2:0], presented && step_down && old_gain <= lower};
+      accum_top_q    <= {accum_top_q[GAIN_STAGES-2:0], presented && new_accum == threshold - 1};
+      accum_bottom_q <= {accum_bottom_q[GAIN_STAGES-2:0], presented && new_accum == 1 - threshold};
       reload_q       <= env_command_i.reload[NUM_CHAN-1:0] != '0;
       clear_q        <= env_command_i.clear[NUM_CHAN-1:0] != '0;
     end
   end
 
-  assign stepped_twice = (up_q[GAIN_LAG-1] || down_q[GAIN_LAG-1]) && (up_q[GAIN_LAG-2] || down_q[GAIN_LAG-2]) &&
-                         channel_q[GAIN_LAG-1] == channel_q[GAIN_LAG-2];
+  assign stepped_twice = (up_q[GAIN_STAGES-1] || down_q[GAIN_STAGES-1]) && (up_q[GAIN_STAGES-2] || down_q[GAIN_STAGES-2]) &&
+                         channel_q[GAIN_STAGES-1] == channel_q[GAIN_STAGES-2];
   assign reloaded      = reload_q && gain != gain_before_q;
   assign cleared       = clear_q && !reload_q && accum != accum_before_q;
 
@@ -374,39 +381,39 @@ module tb_cm_formal_gain
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
     ap_accum :
-    assert property (@(posedge clk_i) !rst_n || accum[ch] == lag_accum_q[ACCUM_LAG-2][ch]);
+    assert property (@(posedge clk_i) !rst_n || accum[ch] == lag_accum_q[ACCUM_STAGES-2][ch]);
     ap_gain :
-    assert property (@(posedge clk_i) !rst_n || gain[ch] == lag_gain_q[GAIN_LAG-2][ch]);
+    assert property (@(posedge clk_i) !rst_n || gain[ch] == lag_gain_q[GAIN_STAGES-2][ch]);
     ap_limit :
-    assert property (@(posedge clk_i) !rst_n || limit[ch] == lag_limit_q[LIMIT_LAG-1][ch]);
+    assert property (@(posedge clk_i) !rst_n || limit[ch] == lag_limit_q[LIMIT_STAGES-1][ch]);
   end
 
   ap_busy_update :
-  assert property (@(posedge clk_i) !rst_n || !updating || busy);
+  assert property (@(posedge clk_i) !rst_n || !(presented || updating) || busy);
   ap_busy_flight :
-  assert property (@(posedge clk_i) !rst_n || !busy || flight);
+  assert property (@(posedge clk_i) !rst_n || !busy || presented || flight);
 
   // ==========================================================================
   // Reachability
   // ==========================================================================
   cp_step_up :
-  cover property (@(posedge clk_i) rst_n && up_q[GAIN_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && up_q[GAIN_STAGES-1]);
   cp_step_down :
-  cover property (@(posedge clk_i) rst_n && down_q[GAIN_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && down_q[GAIN_STAGES-1]);
   cp_short_upper :
-  cover property (@(posedge clk_i) rst_n && short_up_q[GAIN_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && short_up_q[GAIN_STAGES-1]);
   cp_short_lower :
-  cover property (@(posedge clk_i) rst_n && short_down_q[GAIN_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && short_down_q[GAIN_STAGES-1]);
   cp_stop_upper :
-  cover property (@(posedge clk_i) rst_n && stop_up_q[GAIN_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && stop_up_q[GAIN_STAGES-1]);
   cp_stop_lower :
-  cover property (@(posedge clk_i) rst_n && stop_down_q[GAIN_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && stop_down_q[GAIN_STAGES-1]);
   cp_stepped_twice :
   cover property (@(posedge clk_i) rst_n && stepped_twice);
   cp_accum_top :
-  cover property (@(posedge clk_i) rst_n && accum_top_q[ACCUM_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && accum_top_q[ACCUM_STAGES-1]);
   cp_accum_bottom :
-  cover property (@(posedge clk_i) rst_n && accum_bottom_q[ACCUM_LAG-1]);
+  cover property (@(posedge clk_i) rst_n && accum_bottom_q[ACCUM_STAGES-1]);
   cp_reload :
   cover property (@(posedge clk_i) rst_n && reloaded);
   cp_clear :
@@ -434,20 +441,20 @@ module tb_cm_formal_gain
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
     as_accum :
-    assert property (@(posedge clk_i) disable iff (!rst_n) accum[ch] == lag_accum_q[ACCUM_LAG-2][ch]);
+    assert property (@(posedge clk_i) disable iff (!rst_n) accum[ch] == lag_accum_q[ACCUM_STAGES-2][ch]);
 
     as_gain :
-    assert property (@(posedge clk_i) disable iff (!rst_n) gain[ch] == lag_gain_q[GAIN_LAG-2][ch]);
+    assert property (@(posedge clk_i) disable iff (!rst_n) gain[ch] == lag_gain_q[GAIN_STAGES-2][ch]);
 
     as_limit :
-    assert property (@(posedge clk_i) disable iff (!rst_n) limit[ch] == lag_limit_q[LIMIT_LAG-1][ch]);
+    assert property (@(posedge clk_i) disable iff (!rst_n) limit[ch] == lag_limit_q[LIMIT_STAGES-1][ch]);
   end
 
   as_busy_update :
-  assert property (@(posedge clk_i) disable iff (!rst_n) updating |-> busy);
+  assert property (@(posedge clk_i) disable iff (!rst_n) presented || updating |-> busy);
 
   as_busy_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_n) busy |-> flight);
+  assert property (@(posedge clk_i) disable iff (!rst_n) busy |-> presented || flight);
 
   // ==========================================================================
   // Cover hit counts
@@ -475,15 +482,15 @@ module tb_cm_formal_gain
   assign cover_event = {
     cleared,
     reloaded,
-    accum_bottom_q[ACCUM_LAG-1],
-    accum_top_q[ACCUM_LAG-1],
+    accum_bottom_q[ACCUM_STAGES-1],
+    accum_top_q[ACCUM_STAGES-1],
     stepped_twice,
-    stop_down_q[GAIN_LAG-1],
-    stop_up_q[GAIN_LAG-1],
-    short_down_q[GAIN_LAG-1],
-    short_up_q[GAIN_LAG-1],
-    down_q[GAIN_LAG-1],
-    up_q[GAIN_LAG-1]
+    stop_down_q[GAIN_STAGES-1],
+    stop_up_q[GAIN_STAGES-1],
+    short_down_q[GAIN_STAGES-1],
+    short_up_q[GAIN_STAGES-1],
+    down_q[GAIN_STAGES-1],
+    up_q[GAIN_STAGES-1]
   };
 
   initial begin
@@ -607,9 +614,9 @@ module tb_cm_formal_gain
         quiet_edges    <= 0;
       end else begin
         quiet_edges <= quiet_edges + 1;
-        // The cycle driven now comes at least GAIN_LAG edges after the last
-        // decision, so none is in flight in it
-        if (quiet_edges >= GAIN_LAG - 1) begin
+        // The cycle driven now is sampled GAIN_STAGES + 1 edges or more
+        // after the last decision, so busy is low in it
+        if (quiet_edges >= GAIN_STAGES) begin
           if ($urandom_range(2) == 0) begin
             env_command_i.reload[NUM_CHAN-1:0] <= NUM_CHAN'($urandom()) & NUM_CHAN'($urandom());
             env_command_i.clear[NUM_CHAN-1:0]  <= NUM_CHAN'($urandom());
