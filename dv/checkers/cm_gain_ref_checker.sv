@@ -105,8 +105,8 @@ module cm_gain_ref_checker
   // ==========================================================================
   // Reference of each channel
   // ==========================================================================
-  // A and G change at the edge t_d of a decision of the channel, and at the
-  // edge that samples a command. The lag stages follow them by one edge
+  // A and G change at the edge that samples a decision of the channel or a
+  // command. The lag stages follow them by one edge
   // each, and a command, which comes only while nothing is in flight, sets
   // every stage at once.
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel

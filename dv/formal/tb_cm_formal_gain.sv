@@ -165,8 +165,8 @@ module tb_cm_formal_gain
   // ==========================================================================
   // Reference loop
   // ==========================================================================
-  // Each decision updates the channel's A and G at its own edge t_d, one at a
-  // time. A command acts at the edge that samples it.
+  // Each decision updates the channel's A and G at the edge that samples it,
+  // one at a time. A command acts at the edge that samples it.
   logic        [NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] ref_accum_q;
   logic        [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] ref_gain_q;
   logic signed [  WIDE_W-1:0]                   old_accum;
