@@ -106,9 +106,8 @@ module cm_gain_ref_checker
   // Reference of each channel
   // ==========================================================================
   // A and G change at the edge that samples a decision of the channel or a
-  // command. The lag stages follow them by one edge
-  // each, and a command, which comes only while nothing is in flight, sets
-  // every stage at once.
+  // command. The lag stages follow them by one edge each, and a command,
+  // which comes only while nothing is in flight, sets every stage at once.
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
     logic        [GAIN_ACCUM_W-1:0]                   accum_q;
     logic        [GAIN_VALUE_W-1:0]                   gain_q;
