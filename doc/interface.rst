@@ -1033,9 +1033,9 @@ transfer returns PSLVERR, and changes nothing, in these cases:
   the model window while STATUS.IDLE is clear that section 17.6 does not
   allow,
 - the refusals stated for CTRL, LATENCY and RING_CTRL, and those of the
-  model banks in section 17.6, of the multiplicity analyzer in section 18.5
-  and of the time-of-flight unit in section 19.5, which also raise the
-  CFG_ERROR cause.
+  model banks in section 17.6, of the multiplicity analyzer in section 18.5,
+  of the time-of-flight unit in section 19.5 and of gain tracking in section
+  20.5, which also raise the CFG_ERROR cause.
 
 A write that completes at edge x takes effect from edge x + 1, except where a
 section states its own timing (CTRL.RUN in 5.1). Range checks apply to the
@@ -1471,8 +1471,8 @@ at most two cycles.
    * - 0
      - CFG_ERROR
      - an idle-only write or a model page write is refused because the block
-       is not idle, or a write is refused by a rule of section 17.6, 18.5 or
-       19.5.
+       is not idle, or a write is refused by a rule of section 17.6, 18.5,
+       19.5 or 20.5.
        A refused CTRL.RUN = 1 does not raise it.
    * - 1
      - OVERRUN
@@ -2399,10 +2399,12 @@ T_b = 64 followed by the channel's next pulse on a new bank with T_b = 1).
 The loop takes every such sequence.
 
 A read of GAIN_LIVE whose transfer completes at edge x returns the G of every
-decision with t_d <= x - 5 and the A of every decision with t_d <= x - 4. A
+decision with t_d <= x - 6 and the A of every decision with t_d <= x - 5. A
 read of GAIN_LIMIT that completes at edge x shows the bits set by every
-decision with t_d <= x - 6. The cause of a decision's limit bit is set in
-IRQ_STATUS from the same edge as the bit.
+decision with t_d <= x - 7. The cause of a decision's limit bit is set in
+IRQ_STATUS at the same edge as the bit. A write of one to a GAIN_LIMIT bit
+or to the cause that completes at edge x clears what the decisions with
+t_d <= x - 5 set, and a decision with t_d >= x - 4 sets the bit again.
 
 20.3 Settings and modes
 -----------------------

@@ -255,7 +255,7 @@ static const gain_entry_t *entry_find(int ch, int64_t decide_last, int64_t comma
 // Limit bit of a channel with the decisions of t_d up to decide_last
 static int limit_bit(int ch, int64_t decide_last) {
   gain_channel_t *chan  = &block.chan[ch];
-  int64_t         first = chan->limit_clear - (CMM_GAIN_READ_LIMIT - 1);
+  int64_t         first = chan->limit_clear - (CMM_GAIN_CLEAR_LIMIT - 1);
   int             age;
 
   if (chan->limit_dropped >= first && chan->limit_dropped <= decide_last) {
@@ -361,7 +361,7 @@ int cmm_gain_irq_clear(int64_t edge, int64_t known) {
     int             age;
     for (age = 0; age < chan->count; age++) {
       const gain_entry_t *entry = entry_at(chan, age);
-      if (!entry->command && entry->limit && entry->edge >= edge - (CMM_GAIN_READ_LIMIT - 1) &&
+      if (!entry->command && entry->limit && entry->edge >= edge - (CMM_GAIN_CLEAR_LIMIT - 1) &&
           entry->edge <= known) {
         return 1;
       }

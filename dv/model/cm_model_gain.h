@@ -18,11 +18,14 @@ extern "C" {
 #define CMM_GAIN_UPDATE      4
 // A pulse held at t_h loads its gain at edge t_h - G_2
 #define CMM_GAIN_LOAD        20
-// A read completing at edge x sees G of t_d <= x - 5, A of t_d <= x - 4 and
-// the limit bits of t_d <= x - 6
-#define CMM_GAIN_READ_GAIN   5
-#define CMM_GAIN_READ_ACCUM  4
-#define CMM_GAIN_READ_LIMIT  6
+// A read completing at edge x sees G of t_d <= x - 6, A of t_d <= x - 5 and
+// the limit bits of t_d <= x - 7
+#define CMM_GAIN_READ_GAIN   6
+#define CMM_GAIN_READ_ACCUM  5
+#define CMM_GAIN_READ_LIMIT  7
+// A clear of GAIN_LIMIT or of the cause completing at edge x clears the bits
+// of t_d <= x - 5 and leaves those of later decisions
+#define CMM_GAIN_CLEAR_LIMIT 5
 
 // ============================================================================
 // Loop core

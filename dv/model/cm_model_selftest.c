@@ -2480,8 +2480,8 @@ static void case_gain_lags(void) {
   cm_model_apb_write(GAIN_CTRL_REG, 0x0001, 0xF, 0, 1);
   cm_model_advance(50);
   CHECK_EQ("low gamma, no limit", cmm_gain_decision(0, 0, 4000, 100), 0);
-  CHECK_EQ("A read at t_d + 3", gain_live_accum(0, 103), 0);
-  CHECK_EQ("A read at t_d + 4", gain_live_accum(0, 104), 1);
+  CHECK_EQ("A read at t_d + 4", gain_live_accum(0, 104), 0);
+  CHECK_EQ("A read at t_d + 5", gain_live_accum(0, 105), 1);
 
   // Up step cut short at G_0 + M = 261
   CHECK_EQ("up step past U_G sets the flag", cmm_gain_decision(0, 0, 4000, 200), 1);
@@ -2496,33 +2496,34 @@ static void case_gain_lags(void) {
   CHECK_EQ("last step up", direction, 1);
   CHECK_EQ("gain load at t_d + 3", cmm_gain_at(0, 203), 256);
   CHECK_EQ("gain load at t_d + 4", cmm_gain_at(0, 204), 261);
-  CHECK_EQ("A read at t_d + 3", gain_live_accum(0, 203), 1);
-  CHECK_EQ("G read at t_d + 4", gain_live_gain(0, 204), 256);
-  CHECK_EQ("A read at t_d + 4", gain_live_accum(0, 204), 0);
-  CHECK_EQ("G read at t_d + 5", gain_live_gain(0, 205), 261);
+  CHECK_EQ("A read at t_d + 4", gain_live_accum(0, 204), 1);
+  CHECK_EQ("G read at t_d + 5", gain_live_gain(0, 205), 256);
+  CHECK_EQ("A read at t_d + 5", gain_live_accum(0, 205), 0);
+  CHECK_EQ("G read at t_d + 6", gain_live_gain(0, 206), 261);
   cm_model_gain_state(0, &gain, &accum, &limit);
   CHECK_EQ("state after t_d: G", gain, 261);
   CHECK_EQ("state after t_d: limit", limit, 1);
   cm_model_gain_step_count(0, &up, &down);
   CHECK_EQ("steps after t_d: up", up, 1);
   CHECK_EQ("steps after t_d: down", down, 0);
-  CHECK_EQ("GAIN_LIMIT read at t_d + 5", gain_read(GAIN_LIMIT_REG, 205), 0);
-  CHECK_EQ("GAIN_LIMIT read at t_d + 6", gain_read(GAIN_LIMIT_REG, 206), 1);
+  CHECK_EQ("GAIN_LIMIT read at t_d + 6", gain_read(GAIN_LIMIT_REG, 206), 0);
+  CHECK_EQ("GAIN_LIMIT read at t_d + 7", gain_read(GAIN_LIMIT_REG, 207), 1);
 
-  // A clear at the bit's own edge leaves it, a later one clears it
-  cm_model_apb_write(GAIN_LIMIT_REG, 1, 0xF, 205, 0);
-  CHECK_EQ("GAIN_LIMIT after a clear at t_d + 5", gain_read(GAIN_LIMIT_REG, 208), 1);
+  // A clear completing at the bit's own set edge t_d + 4 leaves it, and a
+  // later one clears it
+  cm_model_apb_write(GAIN_LIMIT_REG, 1, 0xF, 204, 0);
+  CHECK_EQ("GAIN_LIMIT after a clear at t_d + 4", gain_read(GAIN_LIMIT_REG, 208), 1);
   cm_model_apb_write(GAIN_LIMIT_REG, 0xFFFE, 0xF, 209, 0);
-  CHECK_EQ("GAIN_LIMIT after a clear of other bits", gain_read(GAIN_LIMIT_REG, 211), 1);
-  cm_model_apb_write(GAIN_LIMIT_REG, 1, 0xF, 212, 0);
-  CHECK_EQ("GAIN_LIMIT after a clear at t_d + 12", gain_read(GAIN_LIMIT_REG, 214), 0);
+  CHECK_EQ("GAIN_LIMIT after a clear of other bits", gain_read(GAIN_LIMIT_REG, 213), 1);
+  cm_model_apb_write(GAIN_LIMIT_REG, 1, 0xF, 214, 0);
+  CHECK_EQ("GAIN_LIMIT after a clear at t_d + 14", gain_read(GAIN_LIMIT_REG, 218), 0);
 
-  // A stopped step at t_d = 400, cleared at t_d + 6
+  // A stopped step at t_d = 400, cleared at t_d + 5
   cmm_gain_decision(0, 0, 4000, 300);
   CHECK_EQ("up step at U_G sets the flag", cmm_gain_decision(0, 0, 4000, 400), 1);
-  CHECK_EQ("GAIN_LIMIT read at t_d + 6", gain_read(GAIN_LIMIT_REG, 406), 1);
-  cm_model_apb_write(GAIN_LIMIT_REG, 1, 0xF, 406, 0);
-  CHECK_EQ("GAIN_LIMIT after a clear at t_d + 6", gain_read(GAIN_LIMIT_REG, 408), 0);
+  CHECK_EQ("GAIN_LIMIT read at t_d + 7", gain_read(GAIN_LIMIT_REG, 407), 1);
+  cm_model_apb_write(GAIN_LIMIT_REG, 1, 0xF, 405, 0);
+  CHECK_EQ("GAIN_LIMIT after a clear at t_d + 5", gain_read(GAIN_LIMIT_REG, 409), 0);
   CHECK_EQ("G stays at U_G", gain_live_gain(0, 420), 261);
   cm_model_gain_step_count(0, &up, &down);
   CHECK_EQ("steps counted at U_G", up, 2);
