@@ -989,7 +989,7 @@ regs_gain_command_i    loaded by cm_regs at the completion edge x of the
 =====================  ========================================================
 
 cm_feat loads a pulse's gain into its serial multiplier at t_h - 20
-(GAIN_LOAD). cm_regs samples its read data one edge before a transfer
+(GAIN_LOAD). cm_regs samples its read data two edges before a transfer
 completes and sets a channel's limit flag from the pulse at t_d + 4, which
 gives the read edges of section 20.2 of the specification.
 
