@@ -139,7 +139,10 @@ shared bin array. cm_time, cm_adc and cm_hist keep the rows of their earlier
 layouts, because their RTL and the package types they use have not changed
 since. cm_gain, the gain tracking unit, was laid out on its own RTL at the
 shared settings, which it needs no exception to. Its worst setup path at WC
-runs from the energy port to the stage 1 addends.
+runs from the energy port to the stage 1 addends. cm_regs was laid out again
+with the gain tracking registers, and the other blocks keep their rows,
+because their RTL and the package types at their ports are unchanged by gain
+tracking.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
@@ -147,7 +150,7 @@ Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC 
 cm_tree     32,894      27    22,952    41.2     136.1      47.4     949.7      19.9         0    0  pass
 cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
 cm_rel      12,784       1     2,009    42.5     330.6      75.0     918.3      23.7         0    0  pass
-cm_regs     46,331       0     6,382    46.2     339.5      80.9    1027.0      37.6         0    0  pass
+cm_regs     48,549       0     6,617    46.4     411.4      75.2    1067.0      32.3         0    0  pass
 cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
 cm_dma      23,081       0     3,280    42.8     118.7      57.7     833.8      25.3         0    0  pass
