@@ -230,7 +230,6 @@ module cm_gain
   logic s3_valid_q;
 
   // Gains and limit pulses
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_q            <= {NUM_CHAN{GAIN_RESET}};
@@ -262,6 +261,17 @@ module cm_gain
   // Fields not used here
   // ==========================================================================
   logic unused_inputs;
-  assign unused_inputs = ^{tree_gain_decision_i, regs_gain_cfg_i, regs_gain_command_i};
+  assign unused_inputs = ^{
+    tree_gain_decision_i.model_class,
+    tree_gain_decision_i.bank,
+    tree_gain_decision_i.score,
+    tree_gain_decision_i.pulse.features[NUM_FEATURES-1:FEAT_ENERGY+1],
+    tree_gain_decision_i.pulse.features[FEAT_ENERGY-1:0],
+    tree_gain_decision_i.pulse.stamp,
+    tree_gain_decision_i.pulse.time_stamp,
+    tree_gain_decision_i.pulse.cfd_offset,
+    tree_gain_decision_i.pulse.baseline,
+    tree_gain_decision_i.pulse.seq
+  };
 
 endmodule
