@@ -676,14 +676,14 @@ package cm_pkg;
 
   // E_c, H, a, b, K, S and M are global, and tracking is enabled per channel
   typedef struct packed {
-    logic [NUM_CHANNELS-1:0]       enable;
-    logic signed [FEATURE_W-1:0]   edge_energy;
-    logic [FEATURE_W-1:0]          half_width;
-    logic [GAIN_WEIGHT_W-1:0]      low_weight;
-    logic [GAIN_WEIGHT_W-1:0]      high_weight;
-    logic [GAIN_THRESHOLD_W-1:0]   threshold;
-    logic [GAIN_VALUE_W-1:0]       step;
-    logic [GAIN_VALUE_W-1:0]       limit;
+    logic [NUM_CHANNELS-1:0]     enable;
+    logic signed [FEATURE_W-1:0] edge_energy;
+    logic [FEATURE_W-1:0]        half_width;
+    logic [GAIN_WEIGHT_W-1:0]    low_weight;
+    logic [GAIN_WEIGHT_W-1:0]    high_weight;
+    logic [GAIN_THRESHOLD_W-1:0] threshold;
+    logic [GAIN_VALUE_W-1:0]     step;
+    logic [GAIN_VALUE_W-1:0]     limit;
   } gain_cfg_t;
 
   // One-cycle commands, seen by cm_gain at the edge after the write

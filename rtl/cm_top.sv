@@ -69,69 +69,69 @@ module cm_top
   // ==========================================================================
   // Configuration and status
   // ==========================================================================
-  global_cfg_t                                          regs_all_global;
-  channel_cfg_vec_t                                     regs_all_channel;
-  logic             [NUM_CHANNELS-1:0][DEAD_TIME_W-1:0] regs_front_dead_time;
-  ring_cfg_t                                            regs_dma_event_ring;
-  ring_cfg_t                                            regs_dma_wave_ring;
-  logic             [             1:0]                  regs_dma_restart;
-  hist_cfg_t                                            regs_hist_cfg;
-  logic                                                 regs_hist_clear;
-  logic                                                 regs_fab_hist_bank;
-  bank_state_t                                          regs_arb_bank;
-  hist_read_t                                           regs_hist_read;
-  hist_rdata_t                                          hist_regs_rdata;
-  logic                                                 hist_regs_clearing;
-  logic                                                 hist_regs_drop;
-  model_access_t                                        regs_tree_model;
-  logic                                                 tree_regs_model_ready;
-  logic             [  APB_DATA_W-1:0]                  tree_regs_model_rdata;
-  msr_cfg_t                                             regs_msr_cfg;
-  msr_command_t                                         regs_msr_command;
-  msr_read_t                                            regs_msr_read;
-  msr_rdata_t                                           msr_regs_rdata;
-  msr_status_t                                          msr_regs_status;
-  tof_cfg_t                                             regs_tof_cfg;
-  tof_command_t                                         regs_tof_command;
-  tof_read_t                                            regs_tof_read;
-  tof_rdata_t                                           tof_regs_rdata;
-  tof_status_t                                          tof_regs_status;
-  gain_cfg_t                                            regs_gain_cfg;
-  gain_command_t                                        regs_gain_command;
+  global_cfg_t                                           regs_all_global;
+  channel_cfg_vec_t                                      regs_all_channel;
+  logic             [NUM_CHANNELS-1:0][ DEAD_TIME_W-1:0] regs_front_dead_time;
+  ring_cfg_t                                             regs_dma_event_ring;
+  ring_cfg_t                                             regs_dma_wave_ring;
+  logic             [             1:0]                   regs_dma_restart;
+  hist_cfg_t                                             regs_hist_cfg;
+  logic                                                  regs_hist_clear;
+  logic                                                  regs_fab_hist_bank;
+  bank_state_t                                           regs_arb_bank;
+  hist_read_t                                            regs_hist_read;
+  hist_rdata_t                                           hist_regs_rdata;
+  logic                                                  hist_regs_clearing;
+  logic                                                  hist_regs_drop;
+  model_access_t                                         regs_tree_model;
+  logic                                                  tree_regs_model_ready;
+  logic             [  APB_DATA_W-1:0]                   tree_regs_model_rdata;
+  msr_cfg_t                                              regs_msr_cfg;
+  msr_command_t                                          regs_msr_command;
+  msr_read_t                                             regs_msr_read;
+  msr_rdata_t                                            msr_regs_rdata;
+  msr_status_t                                           msr_regs_status;
+  tof_cfg_t                                              regs_tof_cfg;
+  tof_command_t                                          regs_tof_command;
+  tof_read_t                                             regs_tof_read;
+  tof_rdata_t                                            tof_regs_rdata;
+  tof_status_t                                           tof_regs_status;
+  gain_cfg_t                                             regs_gain_cfg;
+  gain_command_t                                         regs_gain_command;
 
-  channel_mask_t                                        adc_regs_overrun;
-  channel_mask_t                                        adc_regs_underrun;
-  channel_mask_t                                        front_regs_trigger;
-  channel_mask_t                                        front_regs_loss;
-  logic             [   NUM_PAIRS-1:0]                  front_regs_busy;
-  logic             [   NUM_PAIRS-1:0]                  feat_regs_busy;
-  logic                                                 arb_regs_busy;
-  engine_stat_t                                         arb_regs_stat;
-  logic                                                 tree_regs_busy;
-  logic                                                 rel_regs_busy;
-  logic                                                 rel_regs_late;
-  logic                                                 fab_regs_busy;
-  logic                                                 fab_regs_drop_event;
-  logic                                                 fab_regs_drop_wave;
-  logic                                                 fab_regs_drop_hist;
-  ring_status_t                                         dma_regs_event_status;
-  ring_status_t                                         dma_regs_wave_status;
-  ring_event_t                                          dma_regs_event_event;
-  ring_event_t                                          dma_regs_wave_event;
-  logic                                                 dma_regs_busy;
+  channel_mask_t                                         adc_regs_overrun;
+  channel_mask_t                                         adc_regs_underrun;
+  channel_mask_t                                         front_regs_trigger;
+  channel_mask_t                                         front_regs_loss;
+  logic             [   NUM_PAIRS-1:0]                   front_regs_busy;
+  logic             [   NUM_PAIRS-1:0]                   feat_regs_busy;
+  logic                                                  arb_regs_busy;
+  engine_stat_t                                          arb_regs_stat;
+  logic                                                  tree_regs_busy;
+  logic                                                  rel_regs_busy;
+  logic                                                  rel_regs_late;
+  logic                                                  fab_regs_busy;
+  logic                                                  fab_regs_drop_event;
+  logic                                                  fab_regs_drop_wave;
+  logic                                                  fab_regs_drop_hist;
+  ring_status_t                                          dma_regs_event_status;
+  ring_status_t                                          dma_regs_wave_status;
+  ring_event_t                                           dma_regs_event_event;
+  ring_event_t                                           dma_regs_wave_event;
+  logic                                                  dma_regs_busy;
   logic             [NUM_CHANNELS-1:0][GAIN_VALUE_W-1:0] gain_all_gain;
   logic             [NUM_CHANNELS-1:0][GAIN_ACCUM_W-1:0] gain_regs_accum;
-  channel_mask_t                                        gain_regs_limit;
-  logic                                                 gain_regs_busy;
+  channel_mask_t                                         gain_regs_limit;
+  logic                                                  gain_regs_busy;
 
   // ==========================================================================
   // Time base
   // ==========================================================================
-  logic             [     STAMP_W-1:0]                  time_all_cycle;
-  logic             [        TS_W-1:0]                  time_all_ts;
-  ts_hist_t                                             time_front_ts;
-  cfd_request_t     [   NUM_PAIRS-1:0]                  feat_time_cfd;
-  cfd_result_t      [   NUM_PAIRS-1:0]                  time_feat_cfd;
+  logic             [     STAMP_W-1:0]                   time_all_cycle;
+  logic             [        TS_W-1:0]                   time_all_ts;
+  ts_hist_t                                              time_front_ts;
+  cfd_request_t     [   NUM_PAIRS-1:0]                   feat_time_cfd;
+  cfd_result_t      [   NUM_PAIRS-1:0]                   time_feat_cfd;
 
   cm_time u_time (
       .clk_i             (clk_i),
