@@ -48,9 +48,8 @@ module cm_gain
   // Stage 1: windows, addend and bounds
   // ==========================================================================
   // The record is used straight from cm_tree's decision register, loaded at
-  // t_d, with no register of its own here. An input register would put A at
-  // t_d + 3 and G at t_d + 4, one edge later than the read and load edges of
-  // the loop allow.
+  // t_d, with no register of its own here. An input register would write G
+  // at t_d + 4, one edge too late for a gain load at t_d + 4.
   logic                    record_valid;
   logic    [CHANNEL_W-1:0] record_channel;
   logic    [   CHAN_W-1:0] channel;

@@ -672,7 +672,7 @@ package cm_pkg;
   localparam logic [GAIN_WEIGHT_W-1:0] GAIN_WEIGHT_RESET = GAIN_WEIGHT_W'(1);
   localparam logic [GAIN_THRESHOLD_W-1:0] GAIN_THRESHOLD_RESET = GAIN_THRESHOLD_W'(64);
   localparam logic [GAIN_VALUE_W-1:0] GAIN_STEP_RESET = GAIN_VALUE_W'(1);
-  localparam logic [GAIN_VALUE_W-1:0] GAIN_LIMIT_RESET = GAIN_VALUE_W'(64);
+  localparam logic [GAIN_VALUE_W-1:0] GAIN_STEP_LIMIT_RESET = GAIN_VALUE_W'(64);
 
   // E_c, H, a, b, K, S and M are global, and tracking is enabled per channel
   typedef struct packed {

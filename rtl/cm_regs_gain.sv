@@ -86,7 +86,7 @@ module cm_regs_gain
           high_weight: GAIN_WEIGHT_RESET,
           threshold: GAIN_THRESHOLD_RESET,
           step: GAIN_STEP_RESET,
-          limit: GAIN_LIMIT_RESET
+          limit: GAIN_STEP_LIMIT_RESET
       };
     end else if (commit_i) begin
       unique case (offset)

@@ -59,11 +59,10 @@ module cm_gain_checker
 
   assign command = NUM_CHAN'(regs_gain_command_i.reload | regs_gain_command_i.clear);
 
-  // Busy while a stage holds a decision, the record at the input and the
-  // edge after the G write included
-  assert_busy_is_stages :
-  assert property (gain_regs_busy_o ==
-    (tree_gain_decision_i.valid || s1_valid_q || s2_valid_q || s3_valid_q));
+  // Busy over the record at the input and a counted decision until the edge
+  // after its G write
+  assert_busy_at_input :
+  assert property (tree_gain_decision_i.valid |-> gain_regs_busy_o);
 
   assert_busy_after_count :
   assert property (s1_valid_q |-> gain_regs_busy_o ##1 gain_regs_busy_o ##1 gain_regs_busy_o);

@@ -1422,7 +1422,7 @@ module tb_cm_gain;
         int'(GAIN_WEIGHT_RESET),
         int'(GAIN_THRESHOLD_RESET),
         int'(GAIN_STEP_RESET),
-        int'(GAIN_LIMIT_RESET)
+        int'(GAIN_STEP_LIMIT_RESET)
     );
     for (int c = 0; c < CHANNELS; c++) begin
       base[c] = GAIN_RESET;
