@@ -27,14 +27,14 @@
     return int'(value);
   endfunction
 
-  // Feature 6 by section 6, computed in the testbench
+  // Energy feature computed in the testbench
   function automatic int gain_energy_of(int ch, int long_sum, int gain);
     longint product;
     product = longint'(long_sum) * longint'(gain);
     return gain_sat21((product >>> gain_shift[ch]) + longint'(gain_offset[ch]));
   endfunction
 
-  // Records of the last run in issue order, with t_d by section 9.2
+  // Records of the last run in issue order, with their decision edges
   function automatic void gain_collect();
     gain_pulses.delete();
     foreach (cm_tb.u_ring.records[index]) begin
@@ -63,7 +63,7 @@
     return -1;
   endfunction
 
-  // One decision through the loop of section 20.1
+  // One decision through the loop
   function automatic void gain_decide(gain_pulse_t pulse);
     int ch;
     int sum;
