@@ -48,9 +48,8 @@ module cm_gain
   // Stage 1: windows, addend and bounds
   // ==========================================================================
   // The record is used straight from cm_tree's decision register, loaded at
-  // t_d, with no register of its own here. An input register would put A at
-  // t_d + 3 and G at t_d + 4, one edge later than the read and load edges of
-  // the loop allow.
+  // t_d, with no register of its own here. An input register would write G
+  // at t_d + 4, one edge too late for a gain load at t_d + 4.
   logic                    record_valid;
   logic    [CHANNEL_W-1:0] record_channel;
   logic    [   CHAN_W-1:0] channel;
@@ -230,7 +229,6 @@ module cm_gain
   logic s3_valid_q;
 
   // Gains and limit pulses
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_q            <= {NUM_CHAN{GAIN_RESET}};
@@ -262,6 +260,17 @@ module cm_gain
   // Fields not used here
   // ==========================================================================
   logic unused_inputs;
-  assign unused_inputs = ^{tree_gain_decision_i, regs_gain_cfg_i, regs_gain_command_i};
+  assign unused_inputs = ^{
+    tree_gain_decision_i.model_class,
+    tree_gain_decision_i.bank,
+    tree_gain_decision_i.score,
+    tree_gain_decision_i.pulse.features[NUM_FEATURES-1:FEAT_ENERGY+1],
+    tree_gain_decision_i.pulse.features[FEAT_ENERGY-1:0],
+    tree_gain_decision_i.pulse.stamp,
+    tree_gain_decision_i.pulse.time_stamp,
+    tree_gain_decision_i.pulse.cfd_offset,
+    tree_gain_decision_i.pulse.baseline,
+    tree_gain_decision_i.pulse.seq
+  };
 
 endmodule
