@@ -13,16 +13,17 @@
   localparam int IRQ_GAIN_LIMIT     = 15;
 
   // Timing of the loop: G_1, G_2, the read lags of G, A and the limit bits,
-  // and t_d - t_i - (T_b - 1)
+  // the lag of a clearing write, and t_d - t_i - (T_b - 1)
   localparam longint GAIN_UPDATE_EDGES = 4;
   localparam longint GAIN_LOAD_EDGES   = 20;
-  localparam longint GAIN_LAG_G        = 5;
-  localparam longint GAIN_LAG_A        = 4;
-  localparam longint GAIN_LAG_LIMIT    = 6;
+  localparam longint GAIN_LAG_G        = 6;
+  localparam longint GAIN_LAG_A        = 5;
+  localparam longint GAIN_LAG_LIMIT    = 7;
+  localparam longint GAIN_LAG_CLEAR    = 5;
   localparam longint GAIN_DECIDE_EDGES = 28;
 
-  localparam int GAIN_ENERGY_LOW  = -(1 << 20);
-  localparam int GAIN_ENERGY_HIGH = (1 << 20) - 1;
+  localparam int GAIN_RANGE_LOW  = -(1 << 20);
+  localparam int GAIN_RANGE_HIGH = (1 << 20) - 1;
   localparam int GAIN_K_MAX       = 32767;
   localparam int GAIN_G_MAX       = 65535;
 
@@ -135,8 +136,8 @@
   endfunction
 
   function automatic bit gain_window_legal(int edge_value, int half);
-    return longint'(edge_value) - longint'(half) >= longint'(GAIN_ENERGY_LOW)
-           && longint'(edge_value) + longint'(half) <= longint'(GAIN_ENERGY_HIGH);
+    return longint'(edge_value) - longint'(half) >= longint'(GAIN_RANGE_LOW)
+           && longint'(edge_value) + longint'(half) <= longint'(GAIN_RANGE_HIGH);
   endfunction
 
   function automatic int gain_channel_of(int addr);

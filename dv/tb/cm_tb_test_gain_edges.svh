@@ -341,7 +341,7 @@
     gain_gates(12, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     gain_latency_min();
     gain_set(REG_GAIN_STEP, 1 | (0 << 16));
-    gain_set_windows(GAIN_ENERGY_LOW + 1024, 1024);
+    gain_set_windows(GAIN_RANGE_LOW + 1024, 1024);
     gain_set_energy(11, GAIN_G_MAX, 0, 0);
     gain_set_energy(12, 0, 0, -32768);
     gain_set(REG_GAIN_CTRL, 'h1800);
@@ -354,7 +354,7 @@
     gain_expect_accum(11, 2, label);
     gain_expect_accum(12, 0, label);
     foreach (gain_pulses[index]) begin
-      if (gain_pulses[index].channel == 11 && (gain_pulses[index].energy != GAIN_ENERGY_LOW || gain_pulses[index].long_sum >= 0)) begin
+      if (gain_pulses[index].channel == 11 && (gain_pulses[index].energy != GAIN_RANGE_LOW || gain_pulses[index].long_sum >= 0)) begin
         tb_error($sformatf("%s: channel 11 record with long %0d and energy %0d, a negative long and -2^20 planned",
                            label, gain_pulses[index].long_sum, gain_pulses[index].energy));
       end
@@ -367,9 +367,9 @@
     gain_channels(16'hE000);
     for (int ch = 13; ch < 16; ch++) gain_gates(ch, GAIN_GATE0_SHORT, GAIN_GATE1_SHORT);
     gain_latency_min();
-    gain_set_windows(GAIN_ENERGY_HIGH - 1024, 1024);
-    gain    = (GAIN_ENERGY_HIGH - 1) / gain_long_reference;
-    offset  = GAIN_ENERGY_HIGH - 1 - gain * gain_long_reference;
+    gain_set_windows(GAIN_RANGE_HIGH - 1024, 1024);
+    gain    = (GAIN_RANGE_HIGH - 1) / gain_long_reference;
+    offset  = GAIN_RANGE_HIGH - 1 - gain * gain_long_reference;
     gain_set_energy(13, GAIN_G_MAX, 0, 0);
     gain_set_energy(14, gain, 0, offset);
     gain_set_energy(15, gain, 0, offset + 1);
@@ -385,7 +385,7 @@
       int ch;
       int wanted;
       ch     = gain_pulses[index].channel;
-      wanted = ch == 14 ? GAIN_ENERGY_HIGH - 1 : GAIN_ENERGY_HIGH;
+      wanted = ch == 14 ? GAIN_RANGE_HIGH - 1 : GAIN_RANGE_HIGH;
       if (gain_pulses[index].energy != wanted) begin
         tb_error($sformatf("%s: channel %0d record with energy %0d, %0d planned", label, ch,
                            gain_pulses[index].energy, wanted));

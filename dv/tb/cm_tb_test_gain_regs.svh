@@ -2,18 +2,21 @@
 // cm_tb_test_gain_regs.svh : gain tracking registers, read lags and reset
 // ============================================================================
 
-  // A W1C write of GAIN_LIMIT whose transfer completes at edge `done`
-  task automatic gain_clear_at(input int unsigned bits, input longint done, input string what);
+  // A W1C write whose transfer completes at edge `done`
+  task automatic gain_clear_at(input int addr, input int unsigned bits, input longint done,
+                               input string what, output bit on_time);
     bit error;
-    if (tb_edge > done - 3 - gain_write_waits[REG_GAIN_LIMIT]) begin
+    on_time = 1'b0;
+    if (tb_edge > done - 3 - gain_write_waits[addr]) begin
       tb_error($sformatf("%s: a write to complete at edge %0d starts too late at %0d", what, done, tb_edge));
       return;
     end
-    gain_wait_until(done - 3 - gain_write_waits[REG_GAIN_LIMIT]);
-    cm_tb.u_apb.write_known(REG_GAIN_LIMIT, bits, 'hF, 1'b0, error);
-    if (error || tb_edge != done) begin
-      tb_error($sformatf("%s: GAIN_LIMIT write completed at edge %0d, planned %0d (PSLVERR %0d)", what,
-                         tb_edge, done, error));
+    gain_wait_until(done - 3 - gain_write_waits[addr]);
+    cm_tb.u_apb.write_known(addr, bits, 'hF, 1'b0, error);
+    on_time = !error && tb_edge == done;
+    if (!on_time) begin
+      tb_error($sformatf("%s: write of 0x%04h completed at edge %0d, planned %0d (PSLVERR %0d)", what,
+                         addr, tb_edge, done, error));
     end
   endtask
 
@@ -70,18 +73,18 @@
     gain_set_windows(4096, 1024);
     gain_set_weights(1, 1, 64);
     gain_set(REG_GAIN_STEP, 'h0040_0001);
-    gain_refuse_idle(REG_GAIN_EDGE, (GAIN_ENERGY_LOW + 1023) & 'h1F_FFFF, 'hF, {what, " E_c - H below -2^20"});
-    gain_refuse_idle(REG_GAIN_EDGE, GAIN_ENERGY_HIGH - 1023, 'hF, {what, " E_c + H above 2^20 - 1"});
-    gain_accept_idle(REG_GAIN_EDGE, (GAIN_ENERGY_LOW + 1024) & 'h1F_FFFF, 'hF, {what, " E_c - H at -2^20"});
-    gain_accept_idle(REG_GAIN_EDGE, GAIN_ENERGY_HIGH - 1024, 'hF, {what, " E_c + H at 2^20 - 1"});
+    gain_refuse_idle(REG_GAIN_EDGE, (GAIN_RANGE_LOW + 1023) & 'h1F_FFFF, 'hF, {what, " E_c - H below -2^20"});
+    gain_refuse_idle(REG_GAIN_EDGE, GAIN_RANGE_HIGH - 1023, 'hF, {what, " E_c + H above 2^20 - 1"});
+    gain_accept_idle(REG_GAIN_EDGE, (GAIN_RANGE_LOW + 1024) & 'h1F_FFFF, 'hF, {what, " E_c - H at -2^20"});
+    gain_accept_idle(REG_GAIN_EDGE, GAIN_RANGE_HIGH - 1024, 'hF, {what, " E_c + H at 2^20 - 1"});
     gain_refuse_idle(REG_GAIN_EDGE, 'h0000_FF00, 'h2, {what, " E_c strobed above the range"});
     gain_accept_idle(REG_GAIN_EDGE, 'h0000_0000, 'h4, {what, " E_c strobed inside the range"});
 
     // H of 0 and against both ends
     gain_set(REG_GAIN_EDGE, 4096);
     gain_refuse_idle(REG_GAIN_HALF, 0, 'hF, {what, " H of 0"});
-    gain_refuse_idle(REG_GAIN_HALF, GAIN_ENERGY_HIGH - 4096 + 1, 'hF, {what, " E_c + H above 2^20 - 1"});
-    gain_accept_idle(REG_GAIN_HALF, GAIN_ENERGY_HIGH - 4096, 'hF, {what, " E_c + H at 2^20 - 1"});
+    gain_refuse_idle(REG_GAIN_HALF, GAIN_RANGE_HIGH - 4096 + 1, 'hF, {what, " E_c + H above 2^20 - 1"});
+    gain_accept_idle(REG_GAIN_HALF, GAIN_RANGE_HIGH - 4096, 'hF, {what, " E_c + H at 2^20 - 1"});
     gain_set_windows(-4096, 1024);
     gain_refuse_idle(REG_GAIN_HALF, (1 << 20) - 4096 + 1, 'hF, {what, " E_c - H below -2^20"});
     gain_accept_idle(REG_GAIN_HALF, (1 << 20) - 4096, 'hF, {what, " E_c - H at -2^20"});
@@ -194,9 +197,10 @@
     gain_measure(REG_GAIN_LIMIT, 1'b0);
     gain_measure(REG_IRQ_STATUS, 1'b0);
     gain_measure(REG_GAIN_LIMIT, 1'b1);
+    gain_measure(REG_IRQ_STATUS, 1'b1);
 
-    // GAIN_LIVE read at t_d + 3, 4 and 5 of one pulse each, on pulses that
-    // step and pulses that only change A
+    // GAIN_LIVE read one edge before and at the lags of A and G, on pulses
+    // that step and pulses that only change A
     checked = 0;
     foreach (lags[index]) begin
       int     gain_old;
@@ -238,7 +242,7 @@
       end
     end
 
-    // GAIN_LIMIT and the cause read at t_d + 5 and t_d + 6 of a stopped step
+    // GAIN_LIMIT and the cause read one edge before and at their lag
     for (int index = 0; index < 4; index++) begin
       int     reg_addr;
       int     bit_index;
@@ -260,18 +264,33 @@
       end
     end
 
-    // A clearing write of GAIN_LIMIT at each edge around the setting of bit 7.
-    // The ends are decided by the read lag alone; the model judges them all.
-    for (longint lag = 2; lag <= 9; lag++) begin
-      what = $sformatf("%s GAIN_LIMIT cleared at t_d + %0d", label, lag);
+    // A clearing write of GAIN_LIMIT bit 7, and of the cause, at each edge
+    // from three before to three after the clear lag of a stopped step. A
+    // write at t_d + GAIN_LAG_CLEAR or later clears the bit; an earlier one
+    // leaves the bit that the step sets.
+    for (int index = 0; index < 14; index++) begin
+      longint lag;
+      bit     cause;
+      int     reg_addr;
+      int     bit_index;
+      bit     wanted;
+      cause     = index >= 7;
+      lag       = GAIN_LAG_CLEAR - 3 + longint'(index % 7);
+      reg_addr  = cause ? REG_IRQ_STATUS : REG_GAIN_LIMIT;
+      bit_index = cause ? IRQ_GAIN_LIMIT : 7;
+      wanted    = lag < GAIN_LAG_CLEAR;
+      what = $sformatf("%s %s cleared at t_d + %0d", label, cause ? "GAIN_LIMIT cause" : "GAIN_LIMIT",
+                       lag);
       samples(60);
       gain_write(REG_GAIN_LIMIT, 1 << 7, 'hF, 1'b0, what);
+      cm_tb.u_apb.write(REG_IRQ_STATUS, 1 << IRQ_GAIN_LIMIT);
       gain_next_step(7, what, decide);
-      gain_clear_at('hFFFF_0000 | (1 << 7), decide + lag, what);
-      samples(20);
-      gain_read(REG_GAIN_LIMIT, what, value);
-      if ((lag <= 2 && !value[7]) || (lag >= 9 && value[7])) begin
-        tb_error($sformatf("%s: bit 7 reads %0d", what, value[7]));
+      gain_clear_at(reg_addr, 'hFFFF_0000 | (1 << bit_index), decide + lag, what, on_time);
+      gain_wait_until(decide + GAIN_LAG_LIMIT + 4);
+      gain_read(reg_addr, what, value);
+      if (on_time) begin
+        checked++;
+        if (value[bit_index] != wanted) tb_error($sformatf("%s: bit %0d reads %0d", what, bit_index, value[bit_index]));
       end
     end
 
@@ -308,8 +327,8 @@
     cm_tb.u_apb.write(REG_IRQ_ENABLE, 0);
 
     samples(100);
-    tb_note($sformatf("%s: %0d timed reads checked", label, checked));
-    if (checked != 10) tb_error($sformatf("%s: %0d of 10 timed reads checked", label, checked));
+    tb_note($sformatf("%s: %0d timed reads and clears checked", label, checked));
+    if (checked != 24) tb_error($sformatf("%s: %0d of 24 timed reads and clears checked", label, checked));
 
     // The limit bits were cleared during the run, so the replay's are
     // replaced by a clear of every bit at idle

@@ -22,8 +22,8 @@
   gain_pulse_t gain_pulses[$];
 
   function automatic int gain_sat21(longint value);
-    if (value < longint'(GAIN_ENERGY_LOW)) return GAIN_ENERGY_LOW;
-    if (value > longint'(GAIN_ENERGY_HIGH)) return GAIN_ENERGY_HIGH;
+    if (value < longint'(GAIN_RANGE_LOW)) return GAIN_RANGE_LOW;
+    if (value > longint'(GAIN_RANGE_HIGH)) return GAIN_RANGE_HIGH;
     return int'(value);
   endfunction
 
