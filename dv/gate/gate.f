@@ -25,6 +25,7 @@ dv/tb/cm_tb_wave.sv
 dv/tb/cm_tb_test.sv
 dv/tb/cm_tb_cover.sv
 dv/tb/cm_tb_cover_tof.sv
+dv/tb/cm_tb_cover_gain.sv
 dv/tb/cm_tb.sv
 dv/model/cm_model.c
 dv/model/cm_model_msr.c
