@@ -275,7 +275,7 @@
       int     bit_index;
       bit     wanted;
       cause     = index >= 7;
-      lag       = GAIN_LAG_CLEAR - 3 + longint'(index % 7);
+      lag       = GAIN_LAG_CLEAR - 3 + longint'(index) % 7;
       reg_addr  = cause ? REG_IRQ_STATUS : REG_GAIN_LIMIT;
       bit_index = cause ? IRQ_GAIN_LIMIT : 7;
       wanted    = lag < GAIN_LAG_CLEAR;
