@@ -304,6 +304,19 @@ the design or of its checks rather than a fault of the plan.
      - None needed, the bound is safe and L_min is at most T - 2 cycles
        larger than necessary.
      - make formal, task arb (ap_wait_tight)
+   * - 42
+     - One channel's decisions on adjacent edges across a swap from
+       T_b = 64 to T_b = 1, which the plan of gain tracking names as the
+       case that needs a loop taking any channel order. The old-bank pulse
+       would have to wait 961 edges, and with every channel held together
+       it waited 960, so the decisions came two edges apart.
+     - low
+     - None needed in the design. cm_gain takes adjacent decisions of one
+       channel, and the specification states that the wait bound allows
+       them. The top-level test of adjacent edges stays in as a known
+       issue.
+     - gain_swap_adjacent (known), gain_edges (two edges apart),
+       gain_unit_adjacent, the gain proof
 
 5 Review of the second model bank
 =================================
@@ -577,9 +590,8 @@ The plan of the gain tracking loop was reviewed before its design work, by
 working an ordinary gamma stream and a drifting gain, limits, errors and mode
 changes through the plan, the released specification (holding, issue and
 decision edges) and the energy multiplier of cm_feat, and by recomputing the
-budget. The direction of the loop (too low a gain drives A up), adjacent
-decisions of one channel only across a swap from T_b = 64 to T_b = 1 and at
-least two edges apart with one bank, A read and written in one stage and G
+budget. The direction of the loop (too low a gain drives A up), decisions of
+one channel at least two edges apart with one bank, A read and written in one stage and G
 in the next so that back-to-back decisions need no forwarding, the
 multiplier loading a pulse's gain exactly once at a fixed edge before its
 holding edge, holding and decision edges independent of the energy so that

@@ -2393,10 +2393,12 @@ G the live gain of its channel in effect at edge t_h - G_2. Both t_d and t_h
 are fixed by the trigger edges and the configuration, so the gain of every
 pulse follows from the decisions before it. Decisions are presented at most
 one per edge, in any order of channels. Two decisions of one channel are
-presented at least two edges apart while one bank is used, and can be
-presented at adjacent edges across a bank swap (an old-bank pulse with
-T_b = 64 followed by the channel's next pulse on a new bank with T_b = 1).
-The loop takes every such sequence.
+presented at least two edges apart while one bank is used. Across a bank swap
+(an old-bank pulse with T_b = 64 followed by the channel's next pulse on a
+new bank with T_b = 1) the wait bound of section 9.2 allows them at adjacent
+edges, which would need an engine wait of 961 edges at T_max = 64. The loop
+takes every sequence of decisions, adjacent decisions of one channel
+included.
 
 A read of GAIN_LIVE whose transfer completes at edge x returns the G of every
 decision with t_d <= x - 6 and the A of every decision with t_d <= x - 5. A

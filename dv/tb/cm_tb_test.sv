@@ -1392,6 +1392,7 @@ module cm_tb_test
     TEST_TOF_RANDOM,
     TEST_REGISTER_HEADER,
     TEST_GAIN_EDGES,
+    TEST_GAIN_SWAP_ADJACENT,
     TEST_GAIN_REGISTERS,
     TEST_GAIN_RESET,
     TEST_NONE
@@ -1469,6 +1470,7 @@ module cm_tb_test
       "tof_random":               return TEST_TOF_RANDOM;
       "register_header":          return TEST_REGISTER_HEADER;
       "gain_edges":               return TEST_GAIN_EDGES;
+      "gain_swap_adjacent":       return TEST_GAIN_SWAP_ADJACENT;
       "gain_registers":           return TEST_GAIN_REGISTERS;
       "gain_reset":               return TEST_GAIN_RESET;
       default: return TEST_NONE;
@@ -1874,6 +1876,13 @@ module cm_tb_test
     wait (run_test == TEST_GAIN_EDGES);
     cm_tb.cycle_budget = 1500000;
     gain_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_swap_adjacent
+    wait (run_test == TEST_GAIN_SWAP_ADJACENT);
+    cm_tb.cycle_budget = 400000;
+    gain_swap_adjacent();
     run_done = 1'b1;
   end
 

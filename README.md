@@ -9,8 +9,10 @@ after the pulse's trigger sample. Decision records are written to an event
 ring in system memory over AXI4, the raw waveforms of selected classes to a
 waveform ring, and records are binned into an on-chip score-versus-energy
 histogram. An on-chip multiplicity shift-register analyzer counts the
-coincidences among the strobes, and a time-of-flight unit histograms the time
-between the pulses of eight channel pairs. One 533.33 MHz clock serves the datapath, the
+coincidences among the strobes, a time-of-flight unit histograms the time
+between the pulses of eight channel pairs, and a gain tracking loop holds
+each channel's energy calibration on the Compton edge of its gamma spectrum
+while the SiPM gain drifts. One 533.33 MHz clock serves the datapath, the
 APB4 slave and the AXI4 master. The target process is ASAP7.
 
 ## Block diagram
@@ -37,6 +39,8 @@ APB4 slave and the AXI4 master. The target process is ASAP7.
      cm_tree  6 levels x 4 stages, node and leaf RAMs of two model banks,
         |     37-bit ratio compare, four class scores, margin, class map
         |  decision record                  |
+        +--> cm_gain  window test, accumulator and step per channel,
+        |             live gains --> energy multipliers of cm_feat
         +--> cm_rel  --> decision_{neutron,gamma,pileup,saturated}_o [16]
         |    fine fields   at trigger + L   |            |
         |    of the queued                  |         cm_msr  popcount, 2048 x 35 history
@@ -51,8 +55,8 @@ APB4 slave and the AXI4 master. The target process is ASAP7.
                      --> hist queue  --> cm_hist (64 x 64 bins)
      cm_regs  APB4 registers, model and histogram windows, counters,
               interrupts, L_min and dead-time computation, bank swap
-              at a timestamp and drain, analyzer and time-of-flight
-              registers and windows
+              at a timestamp and drain, analyzer, time-of-flight and gain
+              tracking registers and windows
 ```
 
 ## Features
@@ -109,6 +113,17 @@ APB4 slave and the AXI4 master. The target process is ASAP7.
   (234.375 ps), unmoved by a sync load. Each slot has 128 saturating 32-bit
   bins of width 2^W units (W of 0 to 7) from a signed start, read over APB
   while pairing runs, and takes a pair on every edge without a stall.
+- SiPM gain tracking. The block's own gamma decisions in a low and a high
+  energy window around a set point on the Compton edge move a signed
+  accumulator per channel by weights a and -b, and each pass of a threshold K
+  steps the channel's live gain by S, within a limit M of its configured
+  gain, so the loop settles where the window rates are in the ratio a / b.
+  The live gain replaces the configured gain in the energy feature of every
+  later pulse, at an edge that the specification fixes, so every energy is
+  exact. Tracking is enabled per channel, and live gains, accumulators and
+  sticky limit flags are read over APB at any time.
+
+Every feature of the requirements, the later features included, is built.
 
 The ports, registers, record and entry formats and every timing rule are
 given in the Comrie-PSD Interface Specification. The units are described in
