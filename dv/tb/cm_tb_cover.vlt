@@ -54,3 +54,11 @@ coverage_off -file "*rtl/cm_tof.sv" -lines 87
 // points stay in the cover groups to show a late decision if one occurs.
 // waive: cg_drops.cp_counter.late_count
 // waive: cg_irq.cp_cause.late
+
+// One channel's decisions reach the gain unit at adjacent edges only across a
+// swap from 64 trees to one, after an engine wait of 961 edges, and the
+// engine has not been seen to wait more than 15 T = 960. gain_swap_adjacent
+// asks for the case and fails as a known issue, and the unit bench and the
+// gain proof take adjacent decisions of one channel.
+// waive: cg_gain_step.cp_kind.adjacent_edges
+// waive: cg_gain_step.cp_kind.adjacent_counted

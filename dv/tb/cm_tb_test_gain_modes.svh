@@ -65,6 +65,9 @@
     gain_set_energy(9, 700, 8, 0);
     gain_expect_gain(9, 700, label);
     gain_expect_accum(9, 0, label);
+    gain_set_energy(2, 256, 8, 0);
+    gain_expect_gain(2, 256, {label, " with A full"});
+    gain_expect_accum(2, 0, {label, " with A full"});
 
     label = "gain_edges modes GAIN_EDGE";
     gain_set(REG_GAIN_EDGE, (1 << 19) - 1);
