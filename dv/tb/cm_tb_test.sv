@@ -1310,6 +1310,8 @@ module cm_tb_test
   `include "cm_tb_test_msr.svh"
   `include "cm_tb_test_tof.svh"
   `include "cm_tb_test_tof_random.svh"
+  `include "cm_tb_test_gain_loop.svh"
+  `include "cm_tb_test_gain_track.svh"
 `ifndef GATE_LEVEL
 `ifndef VERILATOR
   `include "cm_tb_test_header.svh"
@@ -1386,6 +1388,8 @@ module cm_tb_test
     TEST_TOF_AGES,
     TEST_TOF_RANDOM,
     TEST_REGISTER_HEADER,
+    TEST_GAIN_TRACKING,
+    TEST_GAIN_SETTLING,
     TEST_NONE
   } test_e;
 
@@ -1460,6 +1464,8 @@ module cm_tb_test
       "tof_ages":                 return TEST_TOF_AGES;
       "tof_random":               return TEST_TOF_RANDOM;
       "register_header":          return TEST_REGISTER_HEADER;
+      "gain_tracking":            return TEST_GAIN_TRACKING;
+      "gain_settling":            return TEST_GAIN_SETTLING;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1856,6 +1862,26 @@ module cm_tb_test
     if (!$value$plusargs("tof_edges=%d", edges)) edges = 24000;
     cm_tb.cycle_budget = 300000 + 2 * longint'(rounds) * (longint'(edges) + 20000);
     tof_random();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_tracking
+    int check_lock;
+    wait (run_test == TEST_GAIN_TRACKING);
+    if (!$value$plusargs("gain_lock=%d", check_lock)) check_lock = 1;
+    cm_tb.cycle_budget = 400000 + longint'(run_microseconds) * 600;
+    gain_tracking(run_microseconds, check_lock != 0);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_settling
+    int settle;
+    int measure;
+    wait (run_test == TEST_GAIN_SETTLING);
+    if (!$value$plusargs("settle_us=%d", settle)) settle = 1000;
+    if (!$value$plusargs("measure_us=%d", measure)) measure = 2000;
+    cm_tb.cycle_budget = 600000 + longint'(settle + measure) * 600;
+    gain_settling(settle, measure);
     run_done = 1'b1;
   end
 
