@@ -140,7 +140,7 @@ synth: check-units
 # Four-channel proofs of the engine path, one task a job, longest first
 SBY          ?= sby
 FORMAL_TASKS ?= release_t3 msr arb rel_fine_cover cover_release msr_wide rel_fine_deep release_t2 rel_fine \
-                cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far
+                gain cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far gain_cover
 # Wall-clock budget of one task. In make ci the proofs run at a lower priority
 # beside coverage, where release_t3 and msr_wide, which close in under 600 s
 # alone, went past 900 s.
@@ -155,12 +155,15 @@ formal:
 	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT) --known "$(FORMAL_KNOWN)" $(FORMAL_TASKS)
 
-# Planted faults, each on a copy of the tree, against the tests of their table
+# Planted faults, each on a copy of the tree, against the tests of their table.
+# MUTANTS picks some rows by id, for example MUTANTS="M58 M59".
 MUTANT_JOBS ?= $(TEST_JOBS)
+MUTANTS     ?=
 
 mutants:
 	mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  $(if $(MUTANTS),--only "$(MUTANTS)")
 
 # Line, branch and cover point coverage of every Verilator test of the list.
 # COVER_RUN=all runs the whole list in the same pass.

@@ -32,6 +32,8 @@ cm_pair     cm_front, cm_wbuf and cm_feat of pair 0            2
 cm_fab      record queues, capture reader and staging buffer   1
 cm_msr      multiplicity analyzer, history and bin RAMs        3
 cm_tof      time-of-flight unit and its eight bin RAMs         8
+cm_gain     gain tracking pipeline, live gains and             none
+            accumulators
 ==========  =================================================  ==============
 
 cm_pair (rtl/cm_pair.sv) holds the three units of one channel pair, and
@@ -135,7 +137,12 @@ cm_tree, cm_fab and cm_dma, cm_rel and cm_regs gained the fine store and the
 time-of-flight registers, cm_pair forms the offset, and cm_msr takes the
 shared bin array. cm_time, cm_adc and cm_hist keep the rows of their earlier
 layouts, because their RTL and the package types they use have not changed
-since.
+since. cm_gain, the gain tracking unit, was laid out on its own RTL at the
+shared settings, which it needs no exception to. Its worst setup path at WC
+runs from the energy port to the stage 1 addends. cm_regs was laid out again
+with the gain tracking registers, and the other blocks keep their rows,
+because their RTL and the package types at their ports are unchanged by gain
+tracking.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
@@ -143,7 +150,7 @@ Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC 
 cm_tree     32,894      27    22,952    41.2     136.1      47.4     949.7      19.9         0    0  pass
 cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
 cm_rel      12,784       1     2,009    42.5     330.6      75.0     918.3      23.7         0    0  pass
-cm_regs     46,331       0     6,382    46.2     339.5      80.9    1027.0      37.6         0    0  pass
+cm_regs     48,549       0     6,617    46.4     411.4      75.2    1067.0      32.3         0    0  pass
 cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
 cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
 cm_dma      23,081       0     3,280    42.8     118.7      57.7     833.8      25.3         0    0  pass
@@ -152,13 +159,16 @@ cm_pair     14,958       2     3,468    42.5     156.6      44.5     650.0      
 cm_fab      20,058       1     3,105    44.2     797.2      58.2    1033.5      18.2         0    0  pass
 cm_msr       8,262       3     4,861    41.2     228.9      59.2    1084.6      19.2         0    0  pass
 cm_tof      13,029       8     3,635    42.8     425.3      53.8    1046.1      17.0         0    0  pass
+cm_gain      4,598       0       591    48.4     199.9      56.3     874.2      24.3         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
 The layouts ran on a shared 8-core machine with a load average of 8 to 30,
 two at a time with two threads each. cm_msr, cm_arb, cm_pair, cm_dma and
 cm_tree took 35 minutes in all, cm_fab 5 minutes on its hand placement, and
 cm_regs and cm_rel 25 minutes. cm_tof took 2.2 minutes on its hand placement,
-synthesis included, laid out alone at a load average of about 16.
+synthesis included, laid out alone at a load average of about 16. cm_gain
+took 0.9 minutes, synthesis included, laid out alone at a load average of
+about 18.
 
 5 Equivalence and gate level
 ============================
@@ -167,6 +177,7 @@ make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
 following table. The nine blocks laid out on this tree were checked on
 their new layouts, and cm_time, cm_adc and cm_hist on their earlier ones.
+cm_gain was checked on its first layout.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -183,6 +194,7 @@ cm_pair     2                   equivalent
 cm_fab      1                   equivalent
 cm_msr      3                   equivalent
 cm_tof      8                   equivalent
+cm_gain     none                equivalent
 ==========  ==================  ===========
 
 The check runs in mode replace with registers free, so a register may be

@@ -13,21 +13,22 @@ module cm_gain_checker
     input logic clk_i,
     input logic rst_ni,
 
-    input decision_t                                 tree_gain_decision_i,
+    input decision_t                                      tree_gain_decision_i,
     input logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] regs_gain_base_i,
-    input gain_cfg_t                                 regs_gain_cfg_i,
-    input gain_command_t                             regs_gain_command_i,
+    input gain_cfg_t                                      regs_gain_cfg_i,
+    input gain_command_t                                  regs_gain_command_i,
     input logic          [NUM_CHAN-1:0][GAIN_VALUE_W-1:0] gain_all_gain_o,
     input logic          [NUM_CHAN-1:0][GAIN_ACCUM_W-1:0] gain_regs_accum_o,
     input logic          [NUM_CHAN-1:0]                   gain_regs_limit_o,
-    input logic                                      gain_regs_busy_o,
+    input logic                                           gain_regs_busy_o,
 
     input logic              s1_valid_q,
     input logic [CHAN_W-1:0] s1_channel_q,
     input logic              s2_valid_q,
     input logic              s2_up_q,
     input logic              s2_down_q,
-    input logic [CHAN_W-1:0] s2_channel_q
+    input logic [CHAN_W-1:0] s2_channel_q,
+    input logic              s3_valid_q
 );
 
   default clocking @(posedge clk_i);
@@ -40,13 +41,13 @@ module cm_gain_checker
   // ==========================================================================
   // The register checks keep K from max(a, b) to 32,767 and a, b and S at
   // least 1. The accumulator bound rests on them.
-  logic                             settings_legal;
-  logic signed [GAIN_SUM_W-1:0]     threshold;
-  logic        [GAIN_WEIGHT_W-1:0]  weight_max;
+  logic                            settings_legal;
+  logic signed [   GAIN_SUM_W-1:0] threshold;
+  logic        [GAIN_WEIGHT_W-1:0] weight_max;
 
   assign weight_max = regs_gain_cfg_i.low_weight > regs_gain_cfg_i.high_weight ?
                       regs_gain_cfg_i.low_weight : regs_gain_cfg_i.high_weight;
-  assign threshold  = GAIN_SUM_W'(regs_gain_cfg_i.threshold);
+  assign threshold = GAIN_SUM_W'(regs_gain_cfg_i.threshold);
   assign settings_legal = regs_gain_cfg_i.low_weight != '0 && regs_gain_cfg_i.high_weight != '0 &&
                           GAIN_THRESHOLD_W'(weight_max) <= regs_gain_cfg_i.threshold &&
                           regs_gain_cfg_i.threshold <= GAIN_THRESHOLD_W'(GAIN_THRESHOLD_MAX);
@@ -58,8 +59,13 @@ module cm_gain_checker
 
   assign command = NUM_CHAN'(regs_gain_command_i.reload | regs_gain_command_i.clear);
 
-  assert_busy_is_stages :
-  assert property (gain_regs_busy_o == (s1_valid_q || s2_valid_q));
+  // Busy over the record at the input and a counted decision until the edge
+  // after its G write
+  assert_busy_at_input :
+  assert property (tree_gain_decision_i.valid |-> gain_regs_busy_o);
+
+  assert_busy_after_count :
+  assert property (s1_valid_q |-> gain_regs_busy_o ##1 gain_regs_busy_o ##1 gain_regs_busy_o);
 
   assert_step_needs_decision :
   assert property (s2_up_q || s2_down_q |-> s2_valid_q);
@@ -72,6 +78,9 @@ module cm_gain_checker
   // A stage that held a decision at the edge before holds the next stage's
   assert_stage_follows :
   assert property (s2_valid_q == $past(s1_valid_q));
+
+  assert_last_stage_follows :
+  assert property (s3_valid_q == $past(s2_valid_q));
 
   assert_stage_channel :
   assert property (s2_valid_q |-> s2_channel_q == $past(s1_channel_q));
@@ -88,17 +97,19 @@ module cm_gain_checker
   // Outputs known after reset
   // ==========================================================================
   assert_outputs_known :
-  assert property (!$isunknown({gain_all_gain_o, gain_regs_accum_o, gain_regs_limit_o, gain_regs_busy_o}));
+  assert property (!$isunknown(
+      {gain_all_gain_o, gain_regs_accum_o, gain_regs_limit_o, gain_regs_busy_o}
+  ));
 
   // ==========================================================================
   // Per channel
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHAN; ch++) begin : g_channel
-    logic signed [GAIN_SUM_W-1:0]   accum;
+    logic signed [  GAIN_SUM_W-1:0] accum;
     logic        [GAIN_VALUE_W-1:0] gain;
     logic        [GAIN_VALUE_W-1:0] gain_q;
-    logic        [GAIN_VALUE_W:0]   base_low;
-    logic        [GAIN_VALUE_W:0]   base_high;
+    logic        [  GAIN_VALUE_W:0] base_low;
+    logic        [  GAIN_VALUE_W:0] base_high;
     logic        [GAIN_VALUE_W-1:0] bound_low;
     logic        [GAIN_VALUE_W-1:0] bound_high;
     logic        [GAIN_VALUE_W-1:0] bound_low_q;
@@ -112,8 +123,8 @@ module cm_gain_checker
     logic                           legal_q;
     logic                           rise;
     logic                           fall;
-    logic        [GAIN_VALUE_W:0]   full_up;
-    logic        [GAIN_VALUE_W:0]   full_down;
+    logic        [  GAIN_VALUE_W:0] full_up;
+    logic        [  GAIN_VALUE_W:0] full_down;
 
     assign accum      = GAIN_SUM_W'($signed(gain_regs_accum_o[ch]));
     assign gain       = gain_all_gain_o[ch];
@@ -127,7 +138,8 @@ module cm_gain_checker
     assign full_down  = {1'b0, gain_q} - {1'b0, step_q};
 
     // The state of the edge before: what each stage did to this channel at
-    // that edge, and G and the bounds then
+    // that edge, and G and the bounds then. G of the edge before is reset
+    // with the unit, because a reset between two edges sets G at once.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         update_q  <= 1'b0;
@@ -136,6 +148,7 @@ module cm_gain_checker
         reload_q  <= 1'b0;
         command_q <= 1'b0;
         legal_q   <= 1'b0;
+        gain_q    <= GAIN_RESET;
       end else begin
         update_q  <= s1_valid_q && s1_channel_q == CHAN_W'(ch) && !command[ch];
         up_q      <= s2_up_q && s2_channel_q == CHAN_W'(ch) && !regs_gain_command_i.reload[ch];
@@ -143,11 +156,11 @@ module cm_gain_checker
         reload_q  <= regs_gain_command_i.reload[ch];
         command_q <= command[ch];
         legal_q   <= settings_legal;
+        gain_q    <= gain;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      gain_q       <= gain;
       bound_low_q  <= bound_low;
       bound_high_q <= bound_high;
       step_q       <= regs_gain_cfg_i.step;
@@ -155,8 +168,11 @@ module cm_gain_checker
 
     // A lies in (-K, K) after every update
     assert_accum_in_range :
-    assert property (update_q && legal_q && settings_legal |->
-      accum > -$signed(threshold) && accum < $signed(threshold));
+    assert property (update_q && legal_q && settings_legal |-> accum > -$signed(
+        threshold
+    ) && accum < $signed(
+        threshold
+    ));
 
     // A command clears A, and a reload loads G with G_0
     assert_command_clears :
@@ -177,8 +193,7 @@ module cm_gain_checker
     assert property (down_q |-> !rise);
 
     assert_step_size :
-    assert property (up_q || down_q |->
-      (rise ? gain - gain_q : gain_q - gain) <= step_q);
+    assert property (up_q || down_q |-> (rise ? gain - gain_q : gain_q - gain) <= step_q);
 
     // A step never passes a bound and never moves G away from [L_G, U_G]
     assert_up_stops_at_bound :
@@ -237,5 +252,6 @@ bind cm_gain cm_gain_checker #(
     .s2_valid_q          (s2_valid_q),
     .s2_up_q             (s2_up_q),
     .s2_down_q           (s2_down_q),
-    .s2_channel_q        (s2_channel_q)
+    .s2_channel_q        (s2_channel_q),
+    .s3_valid_q          (s3_valid_q)
 );

@@ -785,7 +785,7 @@ module cm_tb_test
   endtask
 
   task automatic refused_accesses();
-    int unsigned unmapped[6] = '{'h008C, 'h0180, 'h021C, 'h0C28, 'h8000 + 'hFC, 'h8000 + 'h180};
+    int unsigned unmapped[6] = '{'h008C, 'h019C, 'h021C, 'h0C28, 'h8000 + 'hFC, 'h8000 + 'h180};
     // Unmapped reads and writes
     foreach (unmapped[index]) begin
       cm_tb.u_apb.read_error_expect(int'(unmapped[index]), 1'b1);
@@ -1312,6 +1312,11 @@ module cm_tb_test
   `include "cm_tb_test_tof_random.svh"
   `include "cm_tb_test_gain_loop.svh"
   `include "cm_tb_test_gain_track.svh"
+  `include "cm_tb_test_gain.svh"
+  `include "cm_tb_test_gain_replay.svh"
+  `include "cm_tb_test_gain_edges.svh"
+  `include "cm_tb_test_gain_modes.svh"
+  `include "cm_tb_test_gain_regs.svh"
 `ifndef GATE_LEVEL
 `ifndef VERILATOR
   `include "cm_tb_test_header.svh"
@@ -1390,6 +1395,9 @@ module cm_tb_test
     TEST_REGISTER_HEADER,
     TEST_GAIN_TRACKING,
     TEST_GAIN_SETTLING,
+    TEST_GAIN_EDGES,
+    TEST_GAIN_REGISTERS,
+    TEST_GAIN_RESET,
     TEST_NONE
   } test_e;
 
@@ -1466,6 +1474,9 @@ module cm_tb_test
       "register_header":          return TEST_REGISTER_HEADER;
       "gain_tracking":            return TEST_GAIN_TRACKING;
       "gain_settling":            return TEST_GAIN_SETTLING;
+      "gain_edges":               return TEST_GAIN_EDGES;
+      "gain_registers":           return TEST_GAIN_REGISTERS;
+      "gain_reset":               return TEST_GAIN_RESET;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -1882,6 +1893,25 @@ module cm_tb_test
     if (!$value$plusargs("measure_us=%d", measure)) measure = 2000;
     cm_tb.cycle_budget = 600000 + longint'(settle + measure) * 600;
     gain_settling(settle, measure);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_edges
+    wait (run_test == TEST_GAIN_EDGES);
+    cm_tb.cycle_budget = 1500000;
+    gain_edges();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_registers
+    wait (run_test == TEST_GAIN_REGISTERS);
+    gain_registers();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_gain_reset
+    wait (run_test == TEST_GAIN_RESET);
+    gain_reset();
     run_done = 1'b1;
   end
 
