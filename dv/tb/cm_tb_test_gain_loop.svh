@@ -19,9 +19,9 @@
   // G_1, G_2 and the read lags of GAIN_LIVE's G and A and of GAIN_LIMIT
   localparam int LOOP_UPDATE_LAG     = 4;
   localparam int LOOP_LOAD_LEAD      = 20;
-  localparam int LOOP_READ_GAIN_LAG  = 5;
-  localparam int LOOP_READ_ACCUM_LAG = 4;
-  localparam int LOOP_READ_LIMIT_LAG = 6;
+  localparam int LOOP_READ_GAIN_LAG  = 6;
+  localparam int LOOP_READ_ACCUM_LAG = 5;
+  localparam int LOOP_READ_LIMIT_LAG = 7;
 
   // Energy scale: a wanted gain of 4,096 with a shift of 12 gives the gain a
   // resolution of 1 in 4,096. THR, PRE, LONG and SUM_SHIFT keep their reset
