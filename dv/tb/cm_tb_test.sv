@@ -1311,6 +1311,7 @@ module cm_tb_test
   `include "cm_tb_test_tof.svh"
   `include "cm_tb_test_tof_random.svh"
   `include "cm_tb_test_gain_loop.svh"
+  `include "cm_tb_test_gain_reference.svh"
   `include "cm_tb_test_gain_track.svh"
   `include "cm_tb_test_gain.svh"
   `include "cm_tb_test_gain_replay.svh"
