@@ -1892,7 +1892,7 @@ module cm_tb_test
     wait (run_test == TEST_GAIN_SETTLING);
     if (!$value$plusargs("settle_us=%d", settle)) settle = 1000;
     if (!$value$plusargs("measure_us=%d", measure)) measure = 2000;
-    cm_tb.cycle_budget = 600000 + longint'(settle + measure) * 600;
+    cm_tb.cycle_budget = 600000 + (longint'(settle) + longint'(measure)) * 600;
     gain_settling(settle, measure);
     run_done = 1'b1;
   end

@@ -17,11 +17,11 @@
   localparam int LOOP_IRQ_LIMIT = 15;
 
   // G_1, G_2 and the read lags of GAIN_LIVE's G and A and of GAIN_LIMIT
-  localparam int LOOP_UPDATE_LAG     = 4;
-  localparam int LOOP_LOAD_LEAD      = 20;
-  localparam int LOOP_READ_GAIN_LAG  = 6;
-  localparam int LOOP_READ_ACCUM_LAG = 5;
-  localparam int LOOP_READ_LIMIT_LAG = 7;
+  localparam longint LOOP_UPDATE_LAG     = 4;
+  localparam longint LOOP_LOAD_LEAD      = 20;
+  localparam longint LOOP_READ_GAIN_LAG  = 6;
+  localparam longint LOOP_READ_ACCUM_LAG = 5;
+  localparam longint LOOP_READ_LIMIT_LAG = 7;
 
   // Energy scale: a wanted gain of 4,096 with a shift of 12 gives the gain a
   // resolution of 1 in 4,096. THR, PRE, LONG and SUM_SHIFT keep their reset
@@ -225,7 +225,7 @@
       int          energy;
       ch     = cm_tb.u_ring.entry_channel(cm_tb.u_ring.kept[index]);
       energy = int'($signed(cm_tb.u_ring.kept[index][4][20:0]));
-      if (cm_tb.u_ring.entry_class(cm_tb.u_ring.kept[index]) != CLASS_GAMMA) continue;
+      if (cm_tb.u_ring.entry_class(cm_tb.u_ring.kept[index]) != int'(CLASS_GAMMA)) continue;
       loop_gammas[ch]++;
       if (energy >= loop_edge_energy - loop_half_width && energy < loop_edge_energy) begin
         loop_low_count[ch]++;

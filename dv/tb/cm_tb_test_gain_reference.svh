@@ -11,7 +11,7 @@
   // every record must be that of the gain in effect G_2 edges before its
   // holding edge, and every read must return the G and A after the
   // decisions its lags take in.
-  localparam int LOOP_ENGINE_DEPTH = 28;
+  localparam longint LOOP_ENGINE_DEPTH = 28;
 
   // G (which 0) or A (which 1) after every decision with t_d up to `last`
   function automatic int loop_reference_at(int ch, int which, longint last);
@@ -94,7 +94,7 @@
       int          gain;
       int          accum;
       ch       = cm_tb.u_ring.entry_channel(cm_tb.u_ring.records[index].entry);
-      decide   = cm_tb.u_ring.records[index].edge_issue + tree_count - 1 + LOOP_ENGINE_DEPTH;
+      decide   = cm_tb.u_ring.records[index].edge_issue + longint'(tree_count) - 1 + LOOP_ENGINE_DEPTH;
       long_sum = longint'($signed(cm_tb.u_ring.records[index].entry[2][41:21]));
       energy   = longint'($signed(cm_tb.u_ring.records[index].entry[4][20:0]));
       gain     = loop_reference_at(ch, 0, cm_tb.u_ring.records[index].edge_hold - LOOP_LOAD_LEAD
@@ -111,7 +111,7 @@
       if (loop_reference_decide[ch].size() > 0 && decide <= loop_reference_decide[ch][$]) begin
         tb_error($sformatf("%s: channel %0d decisions out of order at edge %0d", label, ch, decide));
       end
-      if (!loop_tracked[ch] || cm_tb.u_ring.entry_class(cm_tb.u_ring.records[index].entry) != CLASS_GAMMA) begin
+      if (!loop_tracked[ch] || cm_tb.u_ring.entry_class(cm_tb.u_ring.records[index].entry) != int'(CLASS_GAMMA)) begin
         continue;
       end
       gain  = loop_reference_at(ch, 0, decide);

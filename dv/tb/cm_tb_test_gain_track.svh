@@ -141,17 +141,21 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       longint moved;
       longint steps;
+      int     gain_steps;
+      int     accum_moved;
       if (!loop_tracked[ch]) continue;
       if (limits[ch]) tb_error($sformatf("%s: channel %0d reached a bound", label, ch));
       if ((loop_gain[ch] - gain_start[ch]) % loop_step != 0) begin
         tb_error($sformatf("%s: channel %0d moved from G %0d to %0d, not a whole number of steps of %0d",
                            label, ch, gain_start[ch], loop_gain[ch], loop_step));
       end
-      steps = longint'((loop_gain[ch] - gain_start[ch]) / loop_step);
+      gain_steps = (loop_gain[ch] - gain_start[ch]) / loop_step;
+      accum_moved = loop_accum[ch] - accum_start[ch];
+      steps = longint'(gain_steps);
       moved = longint'(loop_low_weight) * loop_low_count[ch]
               - longint'(loop_high_weight) * loop_high_count[ch];
       net += steps;
-      if (moved != longint'(loop_threshold) * steps + longint'(loop_accum[ch] - accum_start[ch])) begin
+      if (moved != longint'(loop_threshold) * steps + longint'(accum_moved)) begin
         tb_error($sformatf("%s: channel %0d with %0d low and %0d high window gammas moved A by %0d, but G by %0d steps and A from %0d to %0d",
                            label, ch, loop_low_count[ch], loop_high_count[ch], moved, steps,
                            accum_start[ch], loop_accum[ch]));
@@ -183,7 +187,7 @@
       real distance;
       if (count_low[group] == 0 || count_high[group] == 0) begin
         tb_error($sformatf("%s: %0d low and %0d high window gammas on the %s channels", label,
-                           count_low[group], count_high[group], group ? "tracked" : "untracked"));
+                           count_low[group], count_high[group], group == 1 ? "tracked" : "untracked"));
         continue;
       end
       measured = real'(count_high[group]) / real'(count_low[group]);
@@ -191,7 +195,7 @@
                        / (real'(count_low[group]) ** 3));
       distance = (measured - target) / error;
       $display("GAIN %s %s channels: N_high %0d, N_low %0d, N_high / N_low %0.4f, a / b %0.4f, standard error %0.4f, %s standard errors",
-               label, group ? "tracked" : "untracked", count_high[group], count_low[group], measured,
+               label, group == 1 ? "tracked" : "untracked", count_high[group], count_low[group], measured,
                target, error, loop_signed(distance));
       if (group == 1 && (distance > 3.0 || distance < -3.0)) begin
         tb_error($sformatf("%s: settled N_high / N_low %0.4f is %0.2f standard errors from a / b %0.4f",
