@@ -200,14 +200,16 @@ cm_gain     none                equivalent
 The check runs in mode replace with registers free, so a register may be
 merged, copied or moved by synthesis and the router.
 
-make gate synthesizes cm_top (make synth) and runs seven tests on its netlist
+make gate synthesizes cm_top (make synth) and runs ten tests on its netlist
 in the second simulator, with the ASAP7 cell models and the macro models of
 dv/gate. Every register and memory word starts unknown. The testbench is
 built with GATE_LEVEL defined, which drops its probe of the feature context
 depth, because the netlist has no such signal. The fine fields at the input
 of cm_tof are taken from the same port of the netlist, because synthesis
-keeps the hierarchy of cm_tof. The results are listed in the following
-table.
+keeps the hierarchy of cm_tof. The gain tracking tests read the unit through
+the registers and the record ring alone and probe nothing inside the
+netlist. The bound checkers are not compiled into the gate-level build. The
+results are listed in the following table.
 
 ==========================  ==================================================  ======
 Test                        Checks                                              Result
@@ -236,15 +238,45 @@ gate_tof_reset              pairing from the end of the reset sweep, a reset    
 gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass
                             slots, every bin against the model and the peaks
                             against the flight times
+gate_gain_edges             every phase of gain_edges, each energy recomputed   fail
+                            from the record's long sum and a replay of the
+                            loop, every G, A and step count against the model
+gate_gain_registers         every refusal and reset value of the gain           fail
+                            registers, GAIN_LIVE and GAIN_LIMIT read one edge
+                            either side of their lags, the cause and irq_o
+gate_gain_reset             a reset under traffic with tracking on, the reset   pass
+                            values after it, and the loop stepping both ways
+                            afterwards
 ==========================  ==================================================  ======
 
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
 models do, so the netlist is held to the same rule. make gate took
-8.3 minutes, synthesis included, with two tests at a time on a shared
-8-core machine with a load average of 10 to 12. The longest tests were
-gate_tof_edges (3.0 minutes) and gate_tof_sustained (3.0 minutes).
+5.5 minutes, synthesis included, with two tests at a time on a shared
+8-core machine with a load average of about 5. The longest tests were
+gate_tof_edges (1.9 minutes) and gate_tof_sustained (1.7 minutes), and
+gate_gain_edges took 1.4 minutes.
+
+The two failing gain tests fail in the same way on the RTL. Their runs in the
+second simulator from the RTL, with the same seeds, logged the same errors at
+the same edges, and every record, energy, G and A matched the model in both.
+The failures are listed in the following table.
+
+====================  ================================================================
+Test                  Failure
+====================  ================================================================
+gate_gain_edges       In the bank swap case the two decisions of channel 0 are
+                      presented at t_d 105255 and 105257, not at adjacent edges. The
+                      first pulse waits 960 edges, and with a dead time of 512
+                      samples adjacent decisions need a wait of at least 961.
+gate_gain_registers   GAIN_LIVE, GAIN_LIMIT and the cause are checked at lags one
+                      edge shorter than those of section 20.2 of the Comrie-PSD
+                      Interface Specification (G at t_d + 6, A at t_d + 5 and the
+                      limit bits at t_d + 7). At t_d + 4 the first read returned
+                      A = 1 where the test expected 0, and both the design and the
+                      model give 1.
+====================  ================================================================
 
 The other tests of the time-of-flight unit count no bin of slot 0 past 1. A
 netlist with bit 1 of the write data of slot 0's bin macro tied low passed
@@ -253,6 +285,8 @@ gate_tof_sustained, whose peak bins of slot 0 read 0 and 1 where the model
 held 12 and 27. The test list of make test runs tof_reset from a random
 start state, but on the netlist that start ran far too slowly, so
 gate_tof_reset starts from unknown values like every other gate-level test.
+gate_gain_reset also starts from unknown values, and its run from a random
+start state is left to the test list of make test.
 
 6 Limits
 ========
