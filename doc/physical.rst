@@ -175,9 +175,8 @@ about 18.
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
-following table. The nine blocks laid out on this tree were checked on
-their new layouts, and cm_time, cm_adc and cm_hist on their earlier ones.
-cm_gain was checked on its first layout.
+following table. cm_gain and cm_regs were checked on their layouts of
+this tree, and the other blocks on the layouts of the table in section 4.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -238,10 +237,10 @@ gate_tof_reset              pairing from the end of the reset sweep, a reset    
 gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass
                             slots, every bin against the model and the peaks
                             against the flight times
-gate_gain_edges             every phase of gain_edges, each energy recomputed   fail
+gate_gain_edges             every phase of gain_edges, each energy recomputed   pass
                             from the record's long sum and a replay of the
                             loop, every G, A and step count against the model
-gate_gain_registers         every refusal and reset value of the gain           fail
+gate_gain_registers         every refusal and reset value of the gain           pass
                             registers, GAIN_LIVE and GAIN_LIMIT read one edge
                             either side of their lags, the cause and irq_o
 gate_gain_reset             a reset under traffic with tracking on, the reset   pass
@@ -252,31 +251,11 @@ gate_gain_reset             a reset under traffic with tracking on, the reset   
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
-models do, so the netlist is held to the same rule. make gate took
-5.5 minutes, synthesis included, with two tests at a time on a shared
-8-core machine with a load average of about 5. The longest tests were
-gate_tof_edges (1.9 minutes) and gate_tof_sustained (1.7 minutes), and
-gate_gain_edges took 1.4 minutes.
-
-The two failing gain tests fail in the same way on the RTL. Their runs in the
-second simulator from the RTL, with the same seeds, logged the same errors at
-the same edges, and every record, energy, G and A matched the model in both.
-The failures are listed in the following table.
-
-====================  ================================================================
-Test                  Failure
-====================  ================================================================
-gate_gain_edges       In the bank swap case the two decisions of channel 0 are
-                      presented at t_d 105255 and 105257, not at adjacent edges. The
-                      first pulse waits 960 edges, and with a dead time of 512
-                      samples adjacent decisions need a wait of at least 961.
-gate_gain_registers   GAIN_LIVE, GAIN_LIMIT and the cause are checked at lags one
-                      edge shorter than those of section 20.2 of the Comrie-PSD
-                      Interface Specification (G at t_d + 6, A at t_d + 5 and the
-                      limit bits at t_d + 7). At t_d + 4 the first read returned
-                      A = 1 where the test expected 0, and both the design and the
-                      model give 1.
-====================  ================================================================
+models do, so the netlist is held to the same rule. Every test passed on
+this tree. make gate took about 6 minutes, synthesis included, with three
+tests at a time on a shared 8-core machine. The longest tests were
+gate_tof_sustained (2.2 minutes) and gate_tof_edges (2.1 minutes), and
+gate_gain_edges took 1.5 minutes.
 
 The other tests of the time-of-flight unit count no bin of slot 0 past 1. A
 netlist with bit 1 of the write data of slot 0's bin macro tied low passed

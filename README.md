@@ -150,8 +150,8 @@ idle.
 | `test` | every line of dv/tests.list, in Verilator and in the second simulator, with assertions on |
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
-| `formal` | the four-channel proofs of the engine path, the fine-field proof of the release stage and the analyzer's window-count proofs at a reduced history (SymbiYosys), dv/formal |
-| `mutants` | 57 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
+| `formal` | the four-channel proofs of the engine path, the fine-field proof of the release stage, the analyzer's window-count proofs at a reduced history and the gain loop proof of cm_gain (SymbiYosys), dv/formal |
+| `mutants` | 61 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
@@ -170,7 +170,7 @@ the README of tools/.
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, one module per file, file lists cm_sim.f and cm_syn.f, RAM wrappers for simulation (rtl/sim) and ASAP7 (rtl/asap7) |
-| dv/tb, dv/unit | top-level testbench of cm_top, unit testbenches of the pair datapath, cm_tree and the FIFO |
+| dv/tb, dv/unit | top-level testbench of cm_top, unit testbenches of the pair datapath, cm_tree, cm_msr, cm_tof, cm_gain and the FIFO |
 | dv/model, dv/gen | C reference model (DPI-C) and C pulse generator |
 | dv/scripts | model training and quantization, random trees, exact-fraction ratio check, float agreement, coverage report |
 | dv/checkers, dv/formal, dv/mutants | bound assertion checkers, four-channel proofs, planted faults |
@@ -190,15 +190,16 @@ list inside coverage, and `make test` runs the same tests without coverage.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,689 (11,378 per pair) | `make synth` |
-| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,674, unchanged by the 105-bit record memory, which stays in its three macros | `make synth` |
-| Cells of cm_msr excluding its three macros | under 6,000 | 5,527 with the shared bin array (5,558 for the tree before it, synthesized alone) | `make synth` (group msr) |
-| Cells of cm_tof excluding its eight macros | under 9,000 | 8,791 (8,433 synthesized alone) | `make synth` (group tof) |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,756 (11,513 per pair), the energy multiplier taking the live gain | `make synth` |
+| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,725 | `make synth` |
+| Cells of cm_msr excluding its three macros | under 6,000 | 5,514 with the shared bin array | `make synth` (group msr) |
+| Cells of cm_tof excluding its eight macros | under 9,000 | 8,728 (8,433 synthesized alone) | `make synth` (group tof) |
+| Cells of cm_gain, no macro | under 4,500 | 3,688 (3,704 synthesized alone, 649 flops); cm_regs grows from 35,301 to 36,358 synthesized alone with the gain registers | `make synth` (group gain), `make synth TOP=cm_gain SYNTH_KEEP=cm_gain AREA_GROUPS=gain:cm_gain:1:4500` |
 | Growth of cm_rel for the fine store, synthesized alone, store a fakeregfile_128x64 macro | about 2,600 with the released fields registered | 7,180 to 9,123 (+1,943), the store listed as one fakeregfile_128x64; 9,400 in the synthesis of the design | `make synth TOP=cm_rel SYNTH_KEEP=cm_rel` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +205.1 ps (estimate, with synthesis aimed at 90% of the period), in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all twelve blocks pass. The nine blocks whose RTL or port types changed for the time of flight were laid out on this tree: cm_tof (13,029 cells, 8 macros placed by hand) setup +425.3 ps at WC and hold +17.0 ps at BC, cm_rel +330.6 and +23.7 ps, cm_regs +339.5 and +37.6 ps, and cm_tree, cm_dma, cm_arb, cm_pair, cm_fab and cm_msr, whose worst are +118.7 ps setup (cm_dma, WC) and +18.2 ps hold (cm_pair and cm_fab, BC). cm_time, cm_adc and cm_hist keep their earlier layouts, their RTL unchanged | `make pnr PNR_BLOCKS="cm_tof cm_rel cm_regs cm_tree cm_dma cm_arb cm_pair cm_fab cm_msr"`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | twelve of twelve equivalent, the nine blocks above on their layouts of this tree | `make equiv` of the same blocks |
-| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset and gate_tof_sustained (200 us, bins counted well past 1) pass on this tree from unknown register values, 8.3 minutes with synthesis | `make gate` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +227.3 ps in the synthesis of the design with gain tracking (estimate, with synthesis aimed at 90% of the period), in cm_feat. cm_gain alone +189.8 ps (the window compare from the record into stage 1) and +214.0 ps on its accumulator path, cm_regs alone with the gain registers +189.0 ps (an address decode into a counter clear). Earlier runs on the tree before gain tracking gave +205.1 ps for the design, in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all thirteen blocks pass. cm_gain (4,598 cells, no macro) setup +199.9 ps at WC and hold +24.3 ps at BC, and cm_regs with the gain registers (48,549 cells) +411.4 and +32.3 ps, both laid out on this tree (`make pnr PNR_BLOCKS="cm_gain cm_regs"`). The other blocks keep the layouts below, their RTL and port types unchanged by gain tracking. The nine blocks whose RTL or port types changed for the time of flight were laid out on this tree: cm_tof (13,029 cells, 8 macros placed by hand) setup +425.3 ps at WC and hold +17.0 ps at BC, cm_rel +330.6 and +23.7 ps, cm_regs +339.5 and +37.6 ps, and cm_tree, cm_dma, cm_arb, cm_pair, cm_fab and cm_msr, whose worst are +118.7 ps setup (cm_dma, WC) and +18.2 ps hold (cm_pair and cm_fab, BC). cm_time, cm_adc and cm_hist keep their earlier layouts, their RTL unchanged | `make pnr PNR_BLOCKS="cm_tof cm_rel cm_regs cm_tree cm_dma cm_arb cm_pair cm_fab cm_msr"`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | thirteen of thirteen equivalent, cm_gain and cm_regs on their layouts of this tree | `make equiv` of the same blocks |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers and gate_gain_reset pass on this tree from unknown register values, 10 of 10, about 6 minutes with synthesis | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
@@ -240,14 +241,22 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_tof unit against the model: every density up to sixteen channels on one edge, windows at both reach limits and every width, pairs at the exactly-once bound just inside and one unit beyond, events at and around the drop age (2,110 to 2,114 edges), at 4,096 and past 8,192 edges, commands and writes at each edge of the drain and the sweeps, run starts, saturation, resets in every state, reads while pairs update the same bins | every status edge and every bin equal to the model's | 20 of 20 pass (ten tests in both simulators); reads answered within 6 edges at the block's highest strobe rate | `make test`, tof_unit_* |
 | Time of flight with random slots and traffic: slots rewritten between eight pairing periods (channels, class masks, T0 over the reach, w of 0 to 7, enables), flight pairs on a random pairing of the channels at random flight times beside Poisson pulses, ENABLE on and off under traffic, clears, run restarts with a new L and sync loads | every bin equal to the model's and to the testbench's own pairing after each period, every fine field equal to 16 o + q of its ring record, the mean of T less the generator's flight time within 4 units for each phase relation of the two channels | seed 87: 0 bins different in 8 periods, 1,310 of 1,310 fine fields equal to their records, 356 flight pairs at +0.29, +0.19 and +0.32 units, none beyond 32 units | `make test`, tof_random (Verilator; the second simulator runs three periods of 12,000 edges, 86 pairs at +0.19, -0.68 and +0.52 units) |
 | Flight-time mode of the pulse generator | pair count, mean flight time and spread within stated standard errors, the kinds as set, Poisson streams unchanged with the mode off | pass | `make test`, pulsegen_check |
-| Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 395 macros, 486 comparisons and 10,301 port checks, 0 faults; 391 macros used at the ports, 4 compared only, each with its reason; 492 writable fields written through the header's masks; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
+| Gain tracking at 16 x 1 Mcps, Compton gammas of a 661.7 keV line (FWHM 12% at 477 keV), trained model at T = 32: three tracked channels starting 6% below the wanted gain, three 6% above, three whose generator gain ramps up 8% and three down 8% over the run, four untracked | every record, strobe, histogram bin and live gain read equal to the model's, untracked channels exactly at G_0, each tracked channel's final G within 3% of the gain G* that puts the generator's lock point at E_c | 12 ms in the second simulator: 97,328 records and 121,218 register reads equal to the model's, 164 reads of untracked channels at G_0, every tracked channel within 3% of G* (from -1.94% to +1.44%, G* 4,105.4, 3,801.3 and 4,462.4 for the three gain factors at the end), each channel's gain track printed; engine utilization 48.65% | `make test`, gain_tracking (second simulator; Verilator runs 2.5 ms, 20,267 records equal to the model's, too short to settle within 3%, so it prints the gains without that check) |
+| Settled ratio of high- to low-window gammas, stationary spectrum, a = 2, b = 3, K = 3 | a / b = 0.6667 within three standard errors | 1,017 high and 1,567 low, 0.6490, -0.68 standard errors (0.0261); untracked channels 0.1581, -28.7 standard errors; the window gammas balance the steps on every tracked channel | `make test`, gain_settling (second simulator; Verilator 349 and 529, 0.6597, -0.15 standard errors) |
+| Gain loop at its edges: loads at t_d + 3, t_d + 4 and t_d + 5 of a step, A at +K and -K with K = max(a, b), steps cut short and stopped at both bounds, a lowered M with G outside the range, G_0 = 0 with M = 0, every window end and both energy range ends, uncounted classes and a class map that sends a model class to gamma, a frozen channel, CH_ENERGY reloads, each loop setting written against a full accumulator, one channel across a swap from 64 trees to one | every G, A and energy equal to the model's and to the testbench's own replay of the loop | equal in both simulators: 938 energies recomputed from their records' long sums, 894 decisions counted, A at +K 37 times and at -K 5 times, 3 steps cut short and 16 stopped; the load at t_d + 3 takes the old gain and those at t_d + 4 and t_d + 5 the new one; the swap case gives decisions two edges apart (known issue) | `make test`, gain_edges, gain_swap_adjacent |
+| Gain registers | every refusal of the Interface Specification, section 20.5, with PSLVERR, CFG_ERROR and the state read back unchanged; reset values; reads of GAIN_LIVE and GAIN_LIMIT one edge either side of the read edges of section 20.2; GAIN_LIMIT cleared around the edge a bit sets; the cause and irq_o | all seen in both simulators, 24 timed reads and clears, 602 register reads judged by the model | `make test`, gain_registers |
+| Gain loop after a reset under traffic with tracking on, from a random start state in the second simulator | every G at 256 and every A at 0, the loop equal to the model's afterwards | equal in both simulators, 2 up and 3 down steps after the reset | `make test`, gain_reset |
+| cm_gain unit against the model: random decision streams at up to one per edge in any channel order, one channel on adjacent edges, energies at and around every window end and the range ends, random settings over their ranges and limits, commands and resets with decisions in flight | every A, G, limit pulse and busy equal to the model's at every edge | 12 of 12 pass (six tests in both simulators), 665,934 decisions in Verilator alone, among them 8,510 back-to-back steps of one channel | `make test`, gain_unit_* |
+| Compton mode and gain factor of the pulse generator | Klein-Nishina spectrum, smearing, scale, gain ramps and steps and the lock gain within stated standard errors, streams unchanged with the modes off | pass (about 400,000 draws a line, worst bin 2.3 standard errors, edge at 477.334 keV; the lock gain against brute-force counts of generated pulses, N_high / N_low 0.699 +- 0.036 against 0.7) | `make test`, pulsegen_check |
+| Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 439 macros, 532 comparisons and 10,670 port checks, 0 faults; 435 macros used at the ports, 4 compared only, each with its reason; every writable gain field written through the header's masks in range, and the limit flags of a tracked run checked through the header; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
 | Tests | all pass | 243 in the list, all passed in the run of `.ci/run` below; model_selftest checks the model with 1,547 checks | `make ci` (inside coverage) |
 | RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_tof, cm_tof_slot, cm_bin_array, cm_rel, cm_regs_tof and cm_regs_global 100% and 100% | `make ci` (coverage) |
 | Test plan cover points | every point | 249 of 251 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
 | Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
 | Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 844 s, run beside coverage at a lower priority with a budget of 1,500 s a task: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
 | Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 145 s, 642 s and 746 s beside coverage in make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 57 in the table, every one run on this tree against its second-simulator test (488 s): 54 killed, M20 and M54 shown equivalent and M16 waived; M51 to M57 from the time-of-flight unit, the fine store of cm_rel and cm_regs_tof (four control, three data), six killed and M54 shown equivalent by a proof | `make ci` (mutants) |
+| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 61 in the table, every one run against its second-simulator test (320 s): 58 killed, M20 and M54 shown equivalent and M16 waived; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed | `make ci` (mutants) |
 | CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,930 s (32.2 minutes) on 8 cores: lint and elab, coverage with all 243 tests (classification started last and set the length), the proofs (16 tasks in 1,500 s, 15 passed and msr known not to close, rel_fine proved in 145 s) and the 57 planted faults beside it at a lower priority, each branch with a job server of its own. A run one commit earlier, which still built register_header in Verilator, passed in 2,880 s (48.0 minutes), its top-level model build alone taking 1,577 s | `.ci/run` |
 
 ## Known issues
@@ -347,8 +356,8 @@ corruption or hang.
   (Interface Specification, sections 18.4 and 19.4). The unit benches drive
   denser strobes than the block can, and there bin reads waited up to 7,521
   edges (cm_msr) and 3,004 edges (cm_tof).
-- cm_tof counts 8,791 cells in the synthesis of the design against a target
-  of under 9,000, a margin of 2.3%, most of it the sixteen-way selects of the
+- cm_tof counts 8,728 cells in the synthesis of the design against a target
+  of under 9,000, a margin of 3.0%, most of it the sixteen-way selects of the
   eight slots.
 - The macro placer left the pin edge of a fakeregfile_128x64 beside an M5
   power strap in cm_tof (at two halo settings) and in cm_fab, where the router
@@ -385,7 +394,8 @@ corruption or hang.
 - The RTL files are split at about 600 lines of logic, but several
   testbench and model files are not (among them dv/unit/tof/tb_cm_tof.sv,
   dv/model/cm_model.c, dv/tb/cm_tb_test_tof.svh and
-  dv/tb/cm_tb_test_header.svh, each over 2,000 lines).
+  dv/tb/cm_tb_test_header.svh, each over 2,000 lines, and
+  dv/unit/gain/tb_cm_gain.sv of some 1,500 lines).
 - register_header runs in the second simulator only. Verilator builds each
   of its steps as one C++ function of some 30,000 lines, and with it the
   top-level model build took 1,577 s of the 1,800 s allowed in make ci.
@@ -394,3 +404,24 @@ corruption or hang.
   Interface Specification, section 9.2, which gives that edge t_d by formula
   only. No test reaches either lead, because L >= L_min keeps every decision
   well inside, so whether the boundary falls one edge early is untested.
+- One channel's decisions never reached the gain unit on adjacent edges at
+  the top level. Across a swap from 64 trees to one they would need an engine
+  wait of 961 edges, and with every channel held together the wait was 960,
+  so gain_swap_adjacent, which asks for adjacent edges, fails and is listed
+  as known, and gain_edges checks the case at two edges apart. The unit
+  bench and the gain proof take adjacent decisions of one channel, and the
+  two cover points of the case are waived.
+- gain_tracking holds each tracked channel's final gain to 3% of G* in the
+  second simulator only (12 ms). The Verilator run of 2.5 ms checks every
+  record and live gain against the model but is too short for the loop to
+  settle within 3%, so it prints the gains without that check. G* is the
+  generator's ideal lock point, without noise, pile-up or the model's
+  classification, which the 3% allows for.
+- cm_gain synthesized alone has +189.8 ps of setup slack before placement
+  against the 188 ps of the 10% margin, on the window compares from the
+  record into stage 1, and cm_regs alone +189.0 ps. In the synthesis of the
+  design and in both layouts the margin holds with more room (+227.3 ps for
+  the design, +199.9 ps and +411.4 ps at WC).
+- The gain proof runs at four channels from reset, with the settings free
+  but constant while a decision is in flight. A reset in mid-run is outside
+  it, and the unit bench and gain_reset check it in simulation.
