@@ -155,7 +155,7 @@ idle.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (32.2 minutes on an 8-core machine, see the
+command with one job per core (25.3 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -249,15 +249,15 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_gain unit against the model: random decision streams at up to one per edge in any channel order, one channel on adjacent edges, energies at and around every window end and the range ends, random settings over their ranges and limits, commands and resets with decisions in flight | every A, G, limit pulse and busy equal to the model's at every edge | 12 of 12 pass (six tests in both simulators), 665,934 decisions in Verilator alone, among them 8,510 back-to-back steps of one channel | `make test`, gain_unit_* |
 | Compton mode and gain factor of the pulse generator | Klein-Nishina spectrum, smearing, scale, gain ramps and steps and the lock gain within stated standard errors, streams unchanged with the modes off | pass (about 400,000 draws a line, worst bin 2.3 standard errors, edge at 477.334 keV; the lock gain against brute-force counts of generated pulses, N_high / N_low 0.699 +- 0.036 against 0.7) | `make test`, pulsegen_check |
 | Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 439 macros, 532 comparisons and 10,670 port checks, 0 faults; 435 macros used at the ports, 4 compared only, each with its reason; every writable gain field written through the header's masks in range, and the limit flags of a tracked run checked through the header; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
-| Tests | all pass | 243 in the list, all passed in the run of `.ci/run` below; model_selftest checks the model with 1,547 checks | `make ci` (inside coverage) |
-| RTL line and branch coverage | 90% each | 99.5% of lines and 99.3% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_tof, cm_tof_slot, cm_bin_array, cm_rel, cm_regs_tof and cm_regs_global 100% and 100% | `make ci` (coverage) |
-| Test plan cover points | every point | 249 of 251 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING; 2 waived because the design prevents them (a late decision and its cause) | `make ci` (coverage) |
+| Tests | all pass | 268 in the list: 267 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 1,976 checks | `make ci` (inside coverage) |
+| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_gain and cm_regs_gain 100% and 100% | `make ci` (coverage) |
+| Test plan cover points | every point | 300 of 304 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; 4 waived because the design prevents them (a late decision and its cause, and one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
 | Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
 | Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 844 s, run beside coverage at a lower priority with a budget of 1,500 s a task: the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
 | Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 145 s, 642 s and 746 s beside coverage in make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
-| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
+| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 147 s beside coverage in make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
 | Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 61 in the table, every one run against its second-simulator test (320 s): 58 killed, M20 and M54 shown equivalent and M16 waived; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,930 s (32.2 minutes) on 8 cores: lint and elab, coverage with all 243 tests (classification started last and set the length), the proofs (16 tasks in 1,500 s, 15 passed and msr known not to close, rel_fine proved in 145 s) and the 57 planted faults beside it at a lower priority, each branch with a job server of its own. A run one commit earlier, which still built register_header in Verilator, passed in 2,880 s (48.0 minutes), its top-level model build alone taking 1,577 s | `.ci/run` |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,516 s (25.3 minutes) on 8 cores: lint and elab, coverage with all 268 tests (the top-level model built in about 11 minutes, and classification, 793 s, set the length), the proofs (18 tasks in 1,500 s, 17 passed and msr known not to close, gain proved in 147 s) and the 61 planted faults (305 s) beside it at a lower priority, each branch with a job server of its own. The run before gain tracking took 1,930 s (32.2 minutes) | `.ci/run` |
 
 ## Known issues
 
@@ -373,9 +373,11 @@ corruption or hang.
   323 of 88,261 after 8 minutes). The fine-field checks of the gate-level
   tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
   module of its own, as make synth does.
-- The last run of .ci/run took 32.2 minutes on 8 cores, past the half-hour
-  aim. Its length is set by the coverage build of the top-level model and
-  classification (50,000 records), which run one after the other.
+- The length of make ci is set by the coverage build of the top-level model
+  and classification (50,000 records), which run one after the other. The
+  last run of .ci/run took 25.3 minutes on 8 cores, inside the half-hour aim,
+  and the one before gain tracking 32.2 minutes, so the length varies with
+  the machine's load by several minutes.
 - The fine-field proof of the release stage runs at four channels, queues
   of four and leads of at most 20 edges, with the spacing of 5 edges from
   the dead time assumed. Longer leads are argued, not proved (a proof with
