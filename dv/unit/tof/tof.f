@@ -9,5 +9,6 @@ rtl/cm_tof_slot.sv
 rtl/cm_tof.sv
 dv/checkers/cm_tof_checker.sv
 dv/checkers/cm_tof_port_checker.sv
++incdir+dv/unit/tof
 dv/unit/tof/tb_cm_tof.sv
 dv/model/cm_model_tof.c
