@@ -12,6 +12,7 @@ rtl/cm_tree_level.sv
 rtl/cm_tree.sv
 dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_tree_checker.sv
++incdir+dv/unit/tree
 dv/unit/tree/tb_cm_tree.sv
 dv/model/cm_model.c
 dv/model/cm_model_msr.c
