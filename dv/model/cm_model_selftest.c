@@ -2,20 +2,19 @@
 // cm_model_selftest.c : directed checks of the reference model
 // ============================================================================
 
-#include <inttypes.h>
 #include <stdio.h>
-#include <stdlib.h>
 #include <string.h>
 
 #include "cm_model.h"
 #include "cm_model_gain.h"
 #include "cm_model_msr.h"
 #include "cm_model_tof.h"
+#include "cm_model_selftest.h"
 
 static int failures;
 static int checks;
 
-static void check(int ok, const char *name, long long got, long long expected) {
+void check(int ok, const char *name, long long got, long long expected) {
   checks++;
   if (ok) {
     printf("PASS %-44s %lld\n", name, got);
@@ -25,19 +24,10 @@ static void check(int ok, const char *name, long long got, long long expected) {
   }
 }
 
-// Each argument is evaluated once, because some are calls that pop a queue.
-#define CHECK_EQ(name, got, expected)                 \
-  do {                                                \
-    long long got_value      = (long long)(got);      \
-    long long expected_value = (long long)(expected); \
-    check(got_value == expected_value, name, got_value, expected_value); \
-  } while (0)
-
 // ============================================================================
 // Stimulus
 // ============================================================================
 // Pulse heights above the baseline, starting at sample PULSE_AT
-#define PULSE_AT   100
 #define BASE_CODE  1000
 static const int pulse_shape[] = {0, 200, 400, 300, 250, 200, 150, 100, 80, 60, 40, 20, 10};
 
@@ -54,7 +44,7 @@ static int shape_at(int64_t offset) {
   return offset >= 0 && offset < SHAPE_LEN ? pulse_shape[offset] : 0;
 }
 
-static int pulse_code(int64_t m) {
+int pulse_code(int64_t m) {
   int code = BASE_CODE + shape_at(m - PULSE_AT);
   int index;
 
@@ -67,7 +57,7 @@ static int pulse_code(int64_t m) {
   return code;
 }
 
-static void waveform(int64_t step, int height, int count, const int64_t *pulses) {
+void waveform(int64_t step, int height, int count, const int64_t *pulses) {
   int index;
 
   step_at     = step;
@@ -79,7 +69,7 @@ static void waveform(int64_t step, int height, int count, const int64_t *pulses)
 }
 
 // Channel ch gets sample m at edge 2m + 1 + delay[ch], for every edge up to last.
-static void run_samples(const int *delay, uint32_t channels, int64_t last) {
+void run_samples(const int *delay, uint32_t channels, int64_t last) {
   int64_t edge;
   int     ch;
 
@@ -94,18 +84,18 @@ static void run_samples(const int *delay, uint32_t channels, int64_t last) {
   }
 }
 
-static uint64_t word64(const uint32_t *words, int index) {
+uint64_t word64(const uint32_t *words, int index) {
   return ((uint64_t)words[2 * index + 1] << 32) | words[2 * index];
 }
 
-static int32_t field21(uint64_t word, int lsb) {
+int32_t field21(uint64_t word, int lsb) {
   uint32_t raw = (uint32_t)(word >> lsb) & 0x1FFFFF;
   return (int32_t)(raw << 11) >> 11;
 }
 
 // One tree: root node `root`, every other node always right, so the score is
 // -1 for a left root branch and +1 for a right one.
-static void load_root_tree(uint32_t root) {
+void load_root_tree(uint32_t root) {
   int h, p;
 
   CHECK_EQ("model window root write", cm_model_apb_write(0x8000, root, 0xF, 0, 1), 0);

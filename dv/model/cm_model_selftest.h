@@ -1,0 +1,36 @@
+// ============================================================================
+// cm_model_selftest.h : checks and stimulus shared by the self-test files
+// ============================================================================
+
+#ifndef CM_MODEL_SELFTEST_H
+#define CM_MODEL_SELFTEST_H
+
+#include <stdint.h>
+
+// ============================================================================
+// Checks
+// ============================================================================
+void check(int ok, const char *name, long long got, long long expected);
+
+// Each argument is evaluated once, because some are calls that pop a queue.
+#define CHECK_EQ(name, got, expected)                 \
+  do {                                                \
+    long long got_value      = (long long)(got);      \
+    long long expected_value = (long long)(expected); \
+    check(got_value == expected_value, name, got_value, expected_value); \
+  } while (0)
+
+// ============================================================================
+// Stimulus
+// ============================================================================
+// First sample of the test pulse
+#define PULSE_AT 100
+
+int      pulse_code(int64_t m);
+void     waveform(int64_t step, int height, int count, const int64_t *pulses);
+void     run_samples(const int *delay, uint32_t channels, int64_t last);
+uint64_t word64(const uint32_t *words, int index);
+int32_t  field21(uint64_t word, int lsb);
+void     load_root_tree(uint32_t root);
+
+#endif
