@@ -33,4 +33,16 @@ uint64_t word64(const uint32_t *words, int index);
 int32_t  field21(uint64_t word, int lsb);
 void     load_root_tree(uint32_t root);
 
+// ============================================================================
+// Cases
+// ============================================================================
+// Registers, engine and trigger states
+void case_registers(void);
+void case_latency(void);
+void case_ratio(void);
+void case_pulse(void);
+void case_round_robin(void);
+void case_sync(void);
+void case_trigger_states(void);
+
 #endif
