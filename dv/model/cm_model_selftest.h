@@ -33,6 +33,10 @@ uint64_t word64(const uint32_t *words, int index);
 int32_t  field21(uint64_t word, int lsb);
 void     load_root_tree(uint32_t root);
 
+// Class decisions, also taken by the gain cases
+int  decide(int flags, int *margin, int *model_class);
+void set_threshold(int threshold);
+
 // ============================================================================
 // Cases
 // ============================================================================
@@ -44,5 +48,11 @@ void case_pulse(void);
 void case_round_robin(void);
 void case_sync(void);
 void case_trigger_states(void);
+
+// Model banks and classes
+void case_banks(void);
+void case_class_registers(void);
+void case_class_decision(void);
+void case_class_records(void);
 
 #endif
