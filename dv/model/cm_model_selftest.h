@@ -55,4 +55,15 @@ void case_class_registers(void);
 void case_class_decision(void);
 void case_class_records(void);
 
+// Multiplicity analyzer
+void case_msr_reset(void);
+void case_msr_same_edge(void);
+void case_msr_gate_one(void);
+void case_msr_sixteen(void);
+void case_msr_deepest(void);
+void case_msr_stop_filling(void);
+void case_msr_saturation(void);
+void case_msr_refusals(void);
+void case_msr_transfers(void);
+
 #endif
