@@ -66,4 +66,16 @@ void case_msr_saturation(void);
 void case_msr_refusals(void);
 void case_msr_transfers(void);
 
+// Time of flight
+void case_tof_reset(void);
+void case_tof_pairs(void);
+void case_tof_wide(void);
+void case_tof_saturation(void);
+void case_tof_refusals(void);
+void case_tof_transfers(void);
+void case_tof_bound(void);
+void case_tof_later_role(void);
+void case_tof_model(void);
+void case_tof_early(void);
+
 #endif
