@@ -78,4 +78,14 @@ void case_tof_later_role(void);
 void case_tof_model(void);
 void case_tof_early(void);
 
+// Gain tracking
+void case_gain_windows(void);
+void case_gain_excess(void);
+void case_gain_bounds(void);
+void case_gain_registers(void);
+void case_gain_lags(void);
+void case_gain_commands(void);
+void case_gain_pulses(void);
+void case_gain_load_edge(void);
+
 #endif

@@ -11,7 +11,7 @@ from pathlib import Path
 
 SOURCES = ["dv/model/cm_model_selftest.c", "dv/model/cm_model_selftest_engine.c",
            "dv/model/cm_model_selftest_tree.c", "dv/model/cm_model_selftest_msr.c",
-           "dv/model/cm_model_selftest_tof.c",
+           "dv/model/cm_model_selftest_tof.c", "dv/model/cm_model_selftest_gain.c",
            "dv/model/cm_model.c", "dv/model/cm_model_msr.c",
            "dv/model/cm_model_tof.c", "dv/model/cm_model_gain.c", "dv/model/cm_model_class.c",
            "dv/model/cm_model_front.c"]
