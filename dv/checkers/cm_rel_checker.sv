@@ -8,7 +8,8 @@ module cm_rel_checker
     parameter int unsigned NUM_CHAN     = NUM_CHANNELS,
     parameter int unsigned STORE_DEPTH  = NUM_CHAN * REL_QUEUE_DEPTH,
     parameter int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH),
-    parameter int unsigned REFILL_BOUND = NUM_CHAN
+    parameter int unsigned REFILL_BOUND = NUM_CHAN,
+    parameter bit          ALLOW_LATE   = 1'b0
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -53,8 +54,10 @@ module cm_rel_checker
   // ==========================================================================
   // Never late
   // ==========================================================================
-  assert_never_late :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_regs_late_o);
+  if (!ALLOW_LATE) begin : g_never_late
+    assert_never_late :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_regs_late_o);
+  end
 
   // ==========================================================================
   // Per-channel queues and strobes
