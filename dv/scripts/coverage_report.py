@@ -16,11 +16,14 @@ these as line points marked if, elsif, else or case, and as branch points.
 Only files under rtl/ are counted. A unit of only instances and continuous
 assignments has no point. A cover point that the design cannot reach is waived
 in the control file with its reason, and is reported as waived rather than
-hit. The report fails when the database is missing or unreadable, when any
-other unit of the unit lists or a cover group has no point in it, when a cover
-group of the testbench is missing from the list, when an exclusion or waiver
-has no reason, when a figure is under the target, when a cover point was
-missed, and when a waived cover point was hit or is not in the database.
+hit. A cover point of one group and name in several cover files, such as a
+unit bench that samples a point of the top level at the same register reads,
+is one point with the hits of all of them. The report fails when the database
+is missing or unreadable, when any other unit of the unit lists or a cover
+group has no point in it, when a cover group of the testbench is missing from
+the list, when an exclusion or waiver has no reason, when a figure is under
+the target, when a cover point was missed, and when a waived cover point was
+hit or is not in the database.
 """
 
 import argparse
@@ -32,7 +35,7 @@ from pathlib import Path
 
 BRANCH_MARKS = {"if", "elsif", "else", "case"}
 COVER_FILES = ("dv/tb/cm_tb_cover.sv", "dv/tb/cm_tb_cover_tof.sv", "dv/tb/cm_tb_cover_gain.sv",
-               "dv/checkers/cm_msr_checker.sv")
+               "dv/checkers/cm_msr_checker.sv", "dv/unit/rel/tb_cm_rel.sv")
 COVER_GROUPS = ("cg_class", "cg_release", "cg_node", "cg_ratio", "cg_trees", "cg_ring_wrap",
                 "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm", "cg_multiclass",
                 "cg_msr", "cg_msr_taps", "cg_tof", "cg_gain_window", "cg_gain_step", "cg_gain_refusal",
@@ -284,11 +287,11 @@ def main():
         print("  none")
 
     # Cover points
-    bins = defaultdict(list)
+    bins = defaultdict(lambda: defaultdict(int))
     for fields, count in points:
         if fields.get("t") == "covergroup" and relative(fields.get("f", ""), root) in COVER_FILES:
             group, _, rest = fields.get("h", "").partition(".")
-            bins[group].append((rest, count))
+            bins[group][rest] += count
     print("\nCover points")
     waived = dict(waivers)
     seen = set()
@@ -298,7 +301,7 @@ def main():
         if group not in bins:
             failures.append(f"cover group {group}: not in the database")
             continue
-        for name, count in sorted(bins[group]):
+        for name, count in sorted(bins[group].items()):
             full = f"{group}.{name}"
             seen.add(full)
             if full in waived and count > 0:

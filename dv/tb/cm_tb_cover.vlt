@@ -49,12 +49,6 @@ coverage_off -file "*rtl/cm_tof.sv" -lines 87
 // Cover point waivers
 // ============================================================================
 
-// A decision can be late only when L is below L_min, and LATENCY refuses such
-// values and is written only while idle, so no test can make one late. The
-// points stay in the cover groups to show a late decision if one occurs.
-// waive: cg_drops.cp_counter.late_count
-// waive: cg_irq.cp_cause.late
-
 // One channel's decisions reach the gain unit at adjacent edges only across a
 // swap from 64 trees to one, after an engine wait of 961 edges, and the
 // engine has not been seen to wait more than 15 T = 960. gain_swap_adjacent
