@@ -1069,11 +1069,12 @@ cm_arb_checker         slot ownership, grants, bank of each held pulse, turns
                        T_max
 cm_tree_checker        decision order, depth and bank, one bank per pulse, no
                        window access and engine read on one RAM in one cycle
-cm_rel_checker         no late decision, no full queue, one strobe at a time,
-                       no pop while the channel's refill waits, the refill
-                       bound, one source for the second field, every RAM
-                       word written before its one refill and never
-                       overwritten unread
+cm_rel_checker         no late decision (ALLOW_LATE lifts this in the unit
+                       bench of cm_rel, which drives late decisions), no full
+                       queue, one strobe at a time, no pop while the
+                       channel's refill waits, the refill bound, one source
+                       for the second field, every RAM word written before
+                       its one refill and never overwritten unread
 cm_rel_fine_checker    every field presented with a strobe equal to the one
                        pushed with its decision, none lost or duplicated
 cm_fab_checker         sink decode, histogram bank filter, occupancy, one drop

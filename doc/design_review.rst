@@ -80,7 +80,8 @@ issues of the README.
      - IDLE requires RUN clear and nothing in flight, every timing or
        classification write is accepted only while idle, and a late decision
        is dropped and counted, never queued.
-     - config_while_running
+     - config_while_running, and the rel_unit tests (late decisions at both
+       lead boundaries onto empty, seven-entry and full queues)
    * - 7
      - A pulse lost inside the dead time runs past its end. The frozen
        baseline thaws on its tail and an armed trigger fires on it, so it is
