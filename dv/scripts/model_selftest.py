@@ -9,9 +9,16 @@ import subprocess
 import sys
 from pathlib import Path
 
-SOURCES = ["dv/model/cm_model_selftest.c", "dv/model/cm_model.c", "dv/model/cm_model_msr.c",
-           "dv/model/cm_model_tof.c", "dv/model/cm_model_gain.c", "dv/model/cm_model_class.c",
-           "dv/model/cm_model_front.c"]
+SOURCES = ["dv/model/cm_model_selftest.c"]
+MODEL_LIST = "dv/model/model.f"
+
+
+def model_sources():
+    """C sources of the reference model, from its file list."""
+    words = []
+    for line in Path(MODEL_LIST).read_text().splitlines():
+        words += line.split("//", 1)[0].split()
+    return words
 
 
 def main():
@@ -19,7 +26,8 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     program = out_dir / "cm_model_selftest"
     compiler = os.environ.get("CC", "cc")
-    build = [compiler, "-std=c99", "-O2", "-Wall", "-Wextra", "-Werror", "-o", str(program)] + SOURCES
+    sources = SOURCES + model_sources()
+    build = [compiler, "-std=c99", "-O2", "-Wall", "-Wextra", "-Werror", "-o", str(program)] + sources
     if subprocess.run(build).returncode != 0:
         print("TEST FAILED: self-test does not build")
         return 1

@@ -50,6 +50,14 @@ DEPTH = 6
 # ============================================================================
 # Data
 # ============================================================================
+def model_sources():
+    """C sources of the reference model, from its file list."""
+    words = []
+    for line in (ROOT / "dv/model/model.f").read_text().splitlines():
+        words += line.split("//", 1)[0].split()
+    return [str(ROOT / word) for word in words]
+
+
 def build_tools(work):
     work.mkdir(parents=True, exist_ok=True)
     flags = ["gcc", "-std=c99", "-O2", "-Wall"]
@@ -58,12 +66,7 @@ def build_tools(work):
                             str(ROOT / "dv/gen/cm_pulsegen_compton.c"), "-lm"], check=True)
     subprocess.run(flags + ["-o", str(work / "cm_feature_dump"),
                             str(ROOT / "dv/model/cm_feature_dump.c"),
-                            str(ROOT / "dv/model/cm_model.c"),
-                            str(ROOT / "dv/model/cm_model_msr.c"),
-                            str(ROOT / "dv/model/cm_model_tof.c"),
-                            str(ROOT / "dv/model/cm_model_gain.c"),
-                            str(ROOT / "dv/model/cm_model_class.c"),
-                            str(ROOT / "dv/model/cm_model_front.c"),
+                            *model_sources(),
                             str(ROOT / "dv/model/cm_feature_vectors.c"),
                             str(ROOT / "dv/gen/cm_pulsegen.c"),
                             str(ROOT / "dv/gen/cm_pulsegen_compton.c"), "-lm"], check=True)

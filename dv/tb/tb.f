@@ -17,12 +17,7 @@ dv/tb/cm_tb_cover.sv
 dv/tb/cm_tb_cover_tof.sv
 dv/tb/cm_tb_cover_gain.sv
 dv/tb/cm_tb.sv
-dv/model/cm_model.c
-dv/model/cm_model_msr.c
-dv/model/cm_model_tof.c
-dv/model/cm_model_gain.c
-dv/model/cm_model_class.c
-dv/model/cm_model_front.c
+-f dv/model/model.f
 dv/gen/cm_pulsegen.c
 dv/gen/cm_pulsegen_compton.c
 dv/tb/cm_tb_header.c

@@ -21,11 +21,6 @@ dv/checkers/cm_time_checker.sv
 dv/checkers/cm_wbuf_checker.sv
 dv/checkers/cm_feat_checker.sv
 dv/unit/pair/tb_cm_pair.sv
-dv/model/cm_model.c
-dv/model/cm_model_msr.c
-dv/model/cm_model_tof.c
-dv/model/cm_model_gain.c
-dv/model/cm_model_class.c
-dv/model/cm_model_front.c
+-f dv/model/model.f
 dv/gen/cm_pulsegen.c
 dv/gen/cm_pulsegen_compton.c

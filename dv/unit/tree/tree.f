@@ -13,12 +13,7 @@ rtl/cm_tree.sv
 dv/checkers/cm_fifo_checker.sv
 dv/checkers/cm_tree_checker.sv
 dv/unit/tree/tb_cm_tree.sv
-dv/model/cm_model.c
-dv/model/cm_model_msr.c
-dv/model/cm_model_tof.c
-dv/model/cm_model_gain.c
-dv/model/cm_model_class.c
-dv/model/cm_model_front.c
+-f dv/model/model.f
 dv/model/cm_feature_vectors.c
 dv/gen/cm_pulsegen.c
 dv/gen/cm_pulsegen_compton.c
