@@ -1326,6 +1326,9 @@ module cm_tb_test
 `ifndef GATE_LEVEL
 `ifndef VERILATOR
   `include "cm_tb_test_header.svh"
+  `include "cm_tb_test_header_ports.svh"
+  `include "cm_tb_test_header_units.svh"
+  `include "cm_tb_test_header_run.svh"
 `endif
 `endif
 
