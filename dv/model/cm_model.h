@@ -118,8 +118,9 @@ uint32_t cm_model_counter(int ch, int which);
 
 // Next waveform entry in record order, as 32-bit halves of its 64-bit words
 // (at most 66 words, 132 halves). *count is the number of 64-bit words.
-// Request-queue, overwrite and ring drops depend on timing and are not
-// modelled, so the ring holds a subsequence of these entries.
+// Every capture request gives one entry. Queue, head and ring drops depend on
+// timing, so the ring holds a subsequence of these entries, and
+// cm_model_wave_judge gives the fates allowed for each.
 int cm_model_next_wave(uint32_t *words, int *count);
 
 // Capture figures: which = 0 requests routed, 1 requests routed before the
@@ -130,6 +131,48 @@ uint32_t cm_model_wave_count(int which);
 // Edges of the entry last given by cm_model_next_wave: the decision edge t_d
 // of its record and the slot edge of its first sample g.
 void cm_model_wave_times(int64_t *decide, int64_t *gate);
+
+// Fates of a capture request, as bits of the outcomes that the specification
+// allows for it. Queue and head drops count in FAB_DROP_WAVE, the others in
+// RING_DROPS.
+enum {
+  CM_WAVE_WRITTEN  = 1,  // written to the waveform ring
+  CM_WAVE_QUEUE    = 2,  // eight requests waiting at the fabric (section 11)
+  CM_WAVE_HEAD     = 4,  // dropped at the head of the queue (section 11.1)
+  CM_WAVE_SPACE    = 8,  // too little free space in the ring (section 12.2)
+  CM_WAVE_STOPPED  = 16, // discarded by a stopped ring (section 12.4)
+  CM_WAVE_DISABLED = 32  // dropped by a disabled ring (section 12.4)
+};
+
+// Waveform ring events as the testbench saw them: a register write that the
+// block accepted (its offset in the ring's registers, data and byte strobes),
+// completing at `edge`, and an error response taken at `edge`.
+void cm_model_wave_ring_write(int offset, uint32_t data, int strb, int64_t edge);
+void cm_model_wave_ring_error(int64_t edge);
+
+// One waveform entry seen at the AXI port, by the channel and sequence number
+// of its header: the edges of its first W beat, of its last W beat (-1 if its
+// last word was never sent) and of the last response of its bursts (-1 unless
+// every burst of a complete entry has had its response), and whether a burst
+// had an error response. Entries are given in the order of their first beats,
+// after the requests were taken with cm_model_next_wave. Returns 0 when no
+// request of that channel and sequence number is left to match.
+int cm_model_wave_seen(int channel, int seq, int64_t first_beat, int64_t last_beat,
+                       int64_t last_response, int failed);
+
+// Request `index` (counted in the order of cm_model_next_wave since the last
+// judgement) was read from the ring at byte offset `offset`.
+void cm_model_wave_written(int index, uint32_t offset);
+
+// Judges every request given since the last judgement, with `edge` the
+// current edge, and the fate bits of request `index` afterwards.
+void     cm_model_wave_judge(int64_t edge);
+uint32_t cm_model_wave_fate(int index);
+
+// Bounds of FAB_DROP_WAVE and RING_DROPS over the requests not written, from
+// their fates. A request whose fates fall in both counters counts in one.
+void cm_model_wave_drops(uint32_t *fabric_low, uint32_t *fabric_high, uint32_t *ring_low,
+                         uint32_t *ring_high);
 
 // ENGINE_BUSY expected once the engine is quiet: edges with a tree issued
 // since the last write to ENGINE_BUSY or ENGINE_CYCLES, each pulse counting
