@@ -23,6 +23,9 @@ module cm_tb_apb
 
   localparam int unsigned MAX_WAIT = 64;
 
+  import "DPI-C" function void cm_model_wave_ring_write(
+      input int offset, input int unsigned data, input int strb, input longint edge_k);
+
   // How an operation reaches the model
   localparam int IDLE_LOW    = 0;
   localparam int IDLE_HIGH   = 1;
@@ -196,6 +199,9 @@ module cm_tb_apb
         if (model_error != int'(error)) begin
           tb_error($sformatf("APB write 0x%04h <- 0x%08h strb %h (idle %0d): PSLVERR expected %0d, seen %0d",
                              request_addr, request_data, request_strb, idle, model_error, error));
+        end
+        if (!error && request_addr >= RING_WAVE && request_addr < RING_WAVE + 'h40) begin
+          cm_model_wave_ring_write(request_addr - RING_WAVE, request_data, request_strb, done_edge);
         end
         if (!error && request_addr >= CH_BASE
             && request_addr < CH_BASE + CH_STRIDE * NUM_CHANNELS

@@ -35,6 +35,8 @@ module cm_tb_axi_mem
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
+  import "DPI-C" function void cm_model_wave_ring_error(input longint edge_k);
+
   // ==========================================================================
   // Settings
   // ==========================================================================
@@ -84,6 +86,7 @@ module cm_tb_axi_mem
     int unsigned len;
     logic [1:0]  resp;
     int unsigned number;
+    int          entry;
   } burst_t;
 
   typedef struct {
@@ -92,7 +95,31 @@ module cm_tb_axi_mem
     longint      due;
     int unsigned number;
     bit          held;
+    int          entry;
   } response_t;
+
+  // Waveform entries as issued, by the channel and sequence number of their
+  // header, with edges counted as the specification counts them
+  typedef struct {
+    int unsigned channel;
+    int unsigned seq;
+    longint      first_beat;
+    longint      last_beat;
+    longint      last_response;
+    int unsigned bursts;
+    int unsigned responses;
+    bit          failed;
+  } wave_issue_t;
+
+  wave_issue_t wave_issued[$];
+
+  // Edge of the last response of a complete entry once every burst has one
+  function automatic longint wave_response(int index);
+    if (wave_issued[index].last_beat < 0 || wave_issued[index].responses != wave_issued[index].bursts) begin
+      return -1;
+    end
+    return wave_issued[index].last_response;
+  endfunction
 
   localparam longint HELD_DUE = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -223,6 +250,7 @@ module cm_tb_axi_mem
         entry_left = '{0, 0};
         next_known = '{1'b0, 1'b0};
         unread.delete();
+        wave_issued.delete();
         w_pending  = 1'b0;
         b_pending  = 1'b0;
         foreach (burst_count[id]) burst_count[id] = 0;
@@ -275,6 +303,12 @@ module cm_tb_axi_mem
 
     // B channel
     if (bvalid && bready === 1'b1) begin
+      if (b_queue[0].entry >= 0) begin
+        wave_issued[b_queue[0].entry].responses++;
+        wave_issued[b_queue[0].entry].last_response = tb_edge + 1;
+        if (b_queue[0].resp[1]) wave_issued[b_queue[0].entry].failed = 1'b1;
+      end
+      if (b_queue[0].id == 1 && b_queue[0].resp[1]) cm_model_wave_ring_error(tb_edge + 1);
       void'(b_queue.pop_front());
       b_pending = 1'b0;
     end
@@ -289,6 +323,7 @@ module cm_tb_axi_mem
     burst.addr = awaddr;
     burst.len  = int'(awlen);
     burst.resp = RESP_OKAY;
+    burst.entry = -1;
     bytes      = (burst.len + 1) * 8;
     burst.number = burst_count[id];
     if (id == error_id && int'(burst_count[id]) == error_burst) begin
@@ -358,7 +393,17 @@ module cm_tb_axi_mem
                burst.addr
                ));
     end
-    if (beat == 0 && burst.id < 2) check_split(burst);
+    if (beat == 0 && burst.id < 2) begin
+      check_split(burst);
+      if (burst.id == 1 && wave_issued.size() > 0) begin
+        aw_queue[0].entry = wave_issued.size() - 1;
+        burst.entry = aw_queue[0].entry;
+        wave_issued[burst.entry].bursts++;
+      end
+    end
+    if (burst.entry >= 0 && beat == burst.len && entry_left[1] == 0) begin
+      wave_issued[burst.entry].last_beat = tb_edge + 1;
+    end
     if (burst.resp == RESP_OKAY) begin
       int unsigned index;
       index = (burst.addr >> 3) + beat;
@@ -378,6 +423,7 @@ module cm_tb_axi_mem
       response.id = burst.id;
       response.resp = burst.resp;
       response.number = burst.number;
+      response.entry = burst.entry;
       response.held = int'(burst.id) == b_hold_id && int'(burst.number) == b_hold_burst;
       response.due = tb_edge + 1 +
           (bdelay_max > 0 ? longint'(prng_range(prng, 0, bdelay_max)) : longint'(0));
@@ -406,7 +452,17 @@ module cm_tb_axi_mem
       entries_started[id]++;
       if (id == 0) words = EVENT_WORDS;
       else begin
+        wave_issue_t issue;
         wave_first_beat[32'({wdata[3:0], wdata[23:8]})] = tb_edge;
+        issue.channel       = int'(wdata[3:0]);
+        issue.seq           = int'(wdata[23:8]);
+        issue.first_beat    = tb_edge + 1;
+        issue.last_beat     = -1;
+        issue.last_response = -1;
+        issue.bursts        = 0;
+        issue.responses     = 0;
+        issue.failed        = 1'b0;
+        wave_issued.push_back(issue);
         words = WAVE_HEADER_WORDS + (int'(wdata[56:48]) + 3) / 4;
         if (wdata[56:48] == 0 || int'(wdata[56:48]) > CAPTURE_MAX) begin
           tb_error($sformatf("AXI: waveform entry at 0x%08h gives N = %0d", burst.addr,

@@ -13,11 +13,25 @@ module cm_tb_wave
   import "DPI-C" function int unsigned cm_model_wave_count(input int which);
   import "DPI-C" function void cm_model_ring_draining(input int ring, input int draining);
   import "DPI-C" function void cm_model_wave_times(output longint decide, output longint gate);
+  import "DPI-C" function int cm_model_wave_seen(
+      input int channel, input int seq, input longint first_beat, input longint last_beat,
+      input longint last_response, input int failed);
+  import "DPI-C" function void cm_model_wave_written(input int index, input int unsigned offset);
+  import "DPI-C" function void cm_model_wave_judge(input longint edge_k);
+  import "DPI-C" function int unsigned cm_model_wave_fate(input int index);
+  import "DPI-C" function void cm_model_wave_drops(
+      output int unsigned fabric_low, output int unsigned fabric_high,
+      output int unsigned ring_low, output int unsigned ring_high);
+
+  // Fate bits of the model: bit 0 written, bits 5:1 the drops
+  localparam int          FATES      = 6;
+  localparam int unsigned FATE_DROPS = 'h3E;
 
   localparam int WORDS_MAX = WAVE_HEADER_WORDS + WAVE_SAMPLE_WORDS_MAX;
 
   typedef struct {
     int          count;
+    int unsigned offset;
     logic [63:0] word[WORDS_MAX];
   } entry_t;
 
@@ -28,7 +42,9 @@ module cm_tb_wave
     longint      decide;
     longint      gate;
     bit          written;
+    bit          in_ring;
     longint      first_beat;
+    int unsigned fate;
   } outcome_t;
 
   int unsigned base;
@@ -46,6 +62,13 @@ module cm_tb_wave
   int unsigned missing;
   int unsigned fab_drops;
   int unsigned ring_drops;
+  int unsigned fabric_low;
+  int unsigned fabric_high;
+  int unsigned ring_low;
+  int unsigned ring_high;
+  int unsigned drops_by_fate[FATES];
+  int unsigned drops_open;
+  int unsigned written_open;
   longint      bytes_matched;
   longint      samples_matched;
   longint      saturated_matched;
@@ -148,6 +171,7 @@ module cm_tb_wave
       int unsigned bytes;
       bit          broken;
       broken = 1'b0;
+      entry.offset  = read_ptr;
       entry.word[0] = read_word(read_ptr, broken);
       length = entry_length(entry);
       entry.count = WAVE_HEADER_WORDS + (int'(length) + 3) / 4;
@@ -179,6 +203,17 @@ module cm_tb_wave
       cm_tb.u_axi.forget(base + offset, 8);
     end
   endtask
+
+  function automatic string fate_text(int unsigned fate);
+    string names[FATES] = '{"written", "queue full", "at the head", "ring space", "ring stopped",
+                            "ring disabled"};
+    string text;
+    text = "";
+    for (int index = 0; index < FATES; index++) begin
+      if (fate[index]) text = {text, text == "" ? "" : " or ", names[index]};
+    end
+    return text == "" ? "none" : text;
+  endfunction
 
   function automatic logic [63:0] read_word(input int unsigned offset, inout bit broken);
     int unsigned addr;
@@ -212,7 +247,9 @@ module cm_tb_wave
       outcome.channel    = entry_channel(entry);
       outcome.seq        = entry_seq(entry);
       outcome.written    = 1'b0;
+      outcome.in_ring    = 1'b0;
       outcome.first_beat = -1;
+      outcome.fate       = 0;
       outcomes.push_back(outcome);
     end
     model_entries = expected.size();
@@ -254,6 +291,8 @@ module cm_tb_wave
         end
       end
       next = found + 1;
+      outcomes[found].in_ring = 1'b1;
+      cm_model_wave_written(found, entries[index].offset);
       if (!same(entries[index], expected[found])) begin
         int shown;
         shown = 0;
@@ -301,6 +340,7 @@ module cm_tb_wave
       tb_error($sformatf("%s: %0d waveform entries missing, %0d counted (FAB_DROP_WAVE %0d, RING_DROPS %0d)",
                          label, missing, fab_drops + ring_drops, fab_drops, ring_drops));
     end
+    judge(label, drops_allowed);
     if (!drops_allowed && fab_drops + ring_drops != 0) begin
       tb_error($sformatf("%s: %0d waveform drops counted where none may happen", label,
                          fab_drops + ring_drops));
@@ -322,6 +362,68 @@ module cm_tb_wave
     end
     entries.delete();
   endtask
+
+  // Each request's fate against the fates that the model allows it, and the
+  // drop counters against the sums of the fates of the missing requests
+  function automatic void judge(input string label, input bit drops_allowed);
+    foreach (cm_tb.u_axi.wave_issued[index]) begin
+      int unsigned channel;
+      int unsigned seq;
+      longint      first_beat;
+      channel    = cm_tb.u_axi.wave_issued[index].channel;
+      seq        = cm_tb.u_axi.wave_issued[index].seq;
+      first_beat = cm_tb.u_axi.wave_issued[index].first_beat;
+      if (cm_model_wave_seen(int'(channel), int'(seq), first_beat,
+                             cm_tb.u_axi.wave_issued[index].last_beat,
+                             cm_tb.u_axi.wave_response(index),
+                             int'(cm_tb.u_axi.wave_issued[index].failed)) == 0) begin
+        tb_error($sformatf("%s: waveform entry of ch %0d seq %0d issued at edge %0d matches no capture request",
+                           label, channel, seq, first_beat));
+      end
+    end
+    cm_tb.u_axi.wave_issued.delete();
+    cm_model_wave_judge(tb_edge);
+
+    drops_by_fate = '{0, 0, 0, 0, 0, 0};
+    drops_open    = 0;
+    written_open  = 0;
+    foreach (outcomes[index]) begin
+      int unsigned fate;
+      fate = cm_model_wave_fate(index);
+      outcomes[index].fate = fate;
+      if (outcomes[index].in_ring) begin
+        if (!fate[0]) begin
+          tb_error($sformatf("%s: waveform entry ch %0d seq %0d written, the model allows it only %s",
+                             label, outcomes[index].channel, outcomes[index].seq, fate_text(fate)));
+        end
+        if ((fate & FATE_DROPS) != 0) written_open++;
+      end else if (drops_allowed) begin
+        if ((fate & FATE_DROPS) == 0) begin
+          tb_error($sformatf("%s: waveform entry ch %0d seq %0d missing, the model allows it only %s",
+                             label, outcomes[index].channel, outcomes[index].seq, fate_text(fate)));
+        end else if ($countones(fate & FATE_DROPS) > 1) begin
+          drops_open++;
+        end else begin
+          for (int bit_index = 1; bit_index < FATES; bit_index++) begin
+            if (fate[bit_index]) drops_by_fate[bit_index]++;
+          end
+        end
+        $display("WAVE %s: ch %0d seq %0d dropped, %s", label, outcomes[index].channel,
+                 outcomes[index].seq, fate_text(fate & FATE_DROPS));
+      end
+    end
+
+    cm_model_wave_drops(fabric_low, fabric_high, ring_low, ring_high);
+    if (drops_allowed && (fab_drops < fabric_low || fab_drops > fabric_high
+                          || ring_drops < ring_low || ring_drops > ring_high)) begin
+      tb_error($sformatf("%s: FAB_DROP_WAVE %0d and RING_DROPS %0d, the fates of the missing requests give %0d to %0d and %0d to %0d",
+                         label, fab_drops, ring_drops, fabric_low, fabric_high, ring_low, ring_high));
+    end
+    $display("WAVE %s: drops judged: %0d queue full, %0d at the head, %0d ring space, %0d ring stopped, %0d ring disabled, %0d of more than one allowed fate; %0d written where a drop was also allowed; FAB_DROP_WAVE allowed %0d to %0d, RING_DROPS %0d to %0d",
+             label, drops_by_fate[1], drops_by_fate[2], drops_by_fate[3], drops_by_fate[4],
+             drops_by_fate[5], drops_open, written_open, fabric_low, fabric_high, ring_low,
+             ring_high);
+  endfunction
 
   // ==========================================================================
   // Operation slot
