@@ -123,6 +123,7 @@ int main(void) {
   case_class_registers();
   case_class_decision();
   case_class_records();
+  case_wave_fates();
   case_msr_reset();
   case_msr_same_edge();
   case_msr_gate_one();

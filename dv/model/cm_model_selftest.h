@@ -88,4 +88,7 @@ void case_gain_commands(void);
 void case_gain_pulses(void);
 void case_gain_load_edge(void);
 
+// Waveform request fates
+void case_wave_fates(void);
+
 #endif
