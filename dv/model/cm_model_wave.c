@@ -334,8 +334,9 @@ void cm_model_wave_times(int64_t *decide, int64_t *gate) {
 //   largest size, so it has room once every earlier staged entry but the last
 //   has left it, which is by the entry's last W beat or by the first W beat of
 //   any later entry (entries leave in order). It also starts before its own
-//   first W beat. The evaluation after a freed slot is taken to be no longer
-//   than after the window, which is the one assumption here.
+//   first W beat. Two things here are taken and not given: a word leaves the
+//   staging buffer by its W beat, and a start follows a freed slot no later
+//   than it follows a completed window.
 // - A request waiting at the head is dropped no earlier than the slot edge of
 //   sample g + 976 and no later than FATE_DROP_LAG edges after that of sample
 //   g + 982, a margin for the pipeline.
