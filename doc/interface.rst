@@ -1563,10 +1563,10 @@ listed below.
        write completes, and is cancelled otherwise (section 17.5).
    * - A swap-time write and an armed swap
      - The write is refused while ARM reads 1.
-   * - A model page write or an ARM write and the end of a drain at one edge
-     - The write is checked against the bank state at an edge of the
-       transfer, so it is accepted or refused (order free). A refused write
-       changes nothing.
+   * - A model page, ARM = 1, SWAP_LO or SWAP_HI write and a change of a
+       bank state, of ARM or of STATUS.IDLE
+     - The write is accepted or refused (order free, section 17.6). A
+       refused write changes nothing.
    * - A HIST_CTRL.BANK write and a record at one edge
      - The record is filtered with the old or the new bank (order free).
    * - A sync load and the swap compare
@@ -1793,6 +1793,13 @@ writes refused for the banks are listed below.
 A MODEL or TREE_MAX write of 0 or above 64 is a range error as in section
 14.1, and raises no cause. A window read checked at the edge at which a swap
 makes its bank active is refused.
+
+A model page write, a write of ARM = 1 and a SWAP_LO or SWAP_HI write are
+checked against the bank states, ARM and STATUS.IDLE at one edge of their
+transfer, so a write that meets a change of any of them (for example edge
+e_s + 3 of a swap, the end of a drain or the edge at which IDLE is set) is
+accepted or refused (order free). A write of ARM = 1 checked at an edge at
+which ARM reads 1 changes nothing.
 
 17.7 Histogram filter
 ---------------------
