@@ -29,14 +29,22 @@ void cm_model_reset(void);
 // the edge before its completion.
 void cm_model_apb_transfer(int64_t setup, int pslverr, uint32_t rdata);
 
+// Values of `idle` for cm_model_apb_write
+#define CMM_IDLE_CLEAR  0
+#define CMM_IDLE_SET    1
+#define CMM_IDLE_RISING 2
+
 // An APB write that completed at edge `edge`. Returns the expected PSLVERR.
 // The model applies the write only when it expects it accepted. `idle` is the
-// STATUS.IDLE value the testbench read or knows for that edge (idle-only
-// writes depend on it). A time-of-flight or analyzer write that meets a
-// change of state within its transfer may be accepted or refused. The model
-// then takes the block's PSLVERR, when told, and continues from that outcome.
-// A PSLVERR that no edge of the transfer gives is not taken, so the return
-// value differs from it.
+// STATUS.IDLE value the testbench read or knows for the edges of the transfer
+// (idle-only and model page writes depend on it). CMM_IDLE_RISING tells that
+// IDLE was read clear before the transfer and may be set at any of its edges
+// after RUN is cleared. Model page writes take it so, and other idle-only
+// writes take it as clear. A time-of-flight, analyzer, model page, ARM = 1,
+// SWAP_LO or SWAP_HI write that meets a change of state within its transfer
+// may be accepted or refused. The model then takes the block's PSLVERR, when
+// told, and continues from that outcome. A PSLVERR that no edge of the
+// transfer gives is not taken, so the return value differs from it.
 int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle);
 
 // An APB read completing at the edge after the last one the model was given.

@@ -13,8 +13,6 @@
 #define TS_HALF    (((uint64_t)1) << 47)
 #define SWAP_DELAY 3
 
-static int idle_known_at(int64_t edge);
-
 // First edge in [from, to] at which (TS(e) - S) mod 2^48 < 2^47, or CMM_NEVER.
 // Between sync loads TS counts up by one an edge, so each stretch is solved
 // directly.
@@ -196,7 +194,7 @@ void idle_push(int64_t *list, int *count, int64_t edge) {
 
 // IDLE is known set at `edge` when it was seen set at an edge y <= edge and
 // no write since y could have cleared it
-static int idle_known_at(int64_t edge) {
+int idle_known_at(int64_t edge) {
   int64_t seen = CMM_NEVER;
   int     index;
 
@@ -215,6 +213,19 @@ static int idle_known_at(int64_t edge) {
     }
   }
   return 1;
+}
+
+// RUN reads 1 at `edge`, from the edge after an accepted RUN = 1 write to the
+// completion edge of the RUN = 0 write, so IDLE is clear there
+int run_holds(int64_t edge) {
+  int index;
+
+  for (index = 0; index < model.run_count; index++) {
+    if (edge > model.run_on[index] && edge <= model.run_off[index]) {
+      return 1;
+    }
+  }
+  return 0;
 }
 
 // ============================================================================

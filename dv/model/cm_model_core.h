@@ -319,6 +319,8 @@ int     bank_of(int64_t port_edge);
 int     arm_reads(int64_t edge);
 int     bank_states(int64_t edge, int *active, int state[2]);
 void    idle_push(int64_t *list, int *count, int64_t edge);
+int     idle_known_at(int64_t edge);
+int     run_holds(int64_t edge);
 
 // Engine and record sinks
 uint64_t span_busy(const issue_span_t *span);

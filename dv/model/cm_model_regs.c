@@ -242,19 +242,96 @@ static int refuse_busy(void) {
   return 1;
 }
 
+// ============================================================================
+// Bank writes
+// ============================================================================
+// The rules below give the outcome of a model page, ARM = 1 or swap-time
+// write checked at one edge: 1 accepted, 0 refused, -1 either, where the
+// model cannot place the edge IDLE sets or the drain ends.
+
+// STATUS.IDLE at an edge of the transfer: 1 set, 0 clear, -1 unknown
+static int idle_at(int64_t edge, int idle) {
+  if (idle == CMM_IDLE_SET) {
+    return 1;
+  }
+  if (idle != CMM_IDLE_RISING) {
+    return 0;
+  }
+  if (idle_known_at(edge)) {
+    return 1;
+  }
+  return run_holds(edge) ? 0 : -1;
+}
+
+// Whether a bank is STANDBY at `edge`: 1, 0 or -1
+static int bank_standby(int64_t edge, int bank) {
+  int active;
+  int state[2];
+  int known = bank_states(edge, &active, state);
+
+  if (!known && bank != active) {
+    return -1;
+  }
+  return state[bank] == BANK_STANDBY;
+}
+
 // While not idle the model page reaches only a STANDBY bank with no swap armed
-static int page_writable(int64_t edge, int idle) {
+static int page_rule(int64_t edge, int idle) {
+  int idle_now = idle_at(edge, idle);
+  int standby  = arm_reads(edge) ? 0 : bank_standby(edge, model.bank_sel & 1);
+
+  if (idle_now == 1 || standby == 1) {
+    return 1;
+  }
+  return idle_now < 0 || standby < 0 ? -1 : 0;
+}
+
+// ARM = 1 is accepted while ARM reads 1, and arms while the other bank is
+// STANDBY
+static int arm_rule(int64_t edge, int idle) {
   int active;
   int state[2];
 
-  if (idle) {
+  (void)idle;
+  if (arm_reads(edge)) {
     return 1;
   }
-  if (arm_reads(edge)) {
-    return 0;
-  }
   bank_states(edge, &active, state);
-  return state[model.bank_sel & 1] == BANK_STANDBY;
+  return bank_standby(edge, !active);
+}
+
+static int swap_time_rule(int64_t edge, int idle) {
+  (void)idle;
+  return !arm_reads(edge);
+}
+
+// Whether a bank write is accepted, and the edge it is checked at. A write
+// whose transfer meets a change of state takes the block's outcome at the
+// latest edge that allows it, so a transfer whose completion edge agrees is
+// checked there. An outcome that no edge allows is not taken, so the caller
+// sees the difference. Untold, or where another refusal of the write hides
+// the outcome (not decisive), the write is checked at its completion.
+static int bank_judge(int (*rule)(int64_t, int), int idle, int64_t done,
+                      const transfer_t *transfer, int decisive, int64_t *check) {
+  int64_t edge;
+
+  *check = done;
+  if (transfer->told && decisive) {
+    for (edge = done; edge >= transfer->setup; edge--) {
+      int outcome = rule(edge, idle);
+      if (outcome < 0 || outcome == !transfer->error) {
+        *check = edge;
+        return !transfer->error;
+      }
+    }
+  }
+  return rule(done, idle) == 1;
+}
+
+static int page_writable(int64_t done, int idle, const transfer_t *transfer, int decisive) {
+  int64_t check;
+
+  return bank_judge(page_rule, idle, done, transfer, decisive, &check);
 }
 
 static int page_readable(int64_t edge, int idle) {
@@ -278,19 +355,22 @@ static void busy_clear(int64_t edge) {
   }
 }
 
-static int write_swap_ctrl(uint32_t data, int strb, int64_t edge) {
-  int      armed = arm_reads(edge);
-  uint32_t value = merge((uint32_t)armed, data, strb) & 1;
-  int      active;
-  int      state[2];
+static int write_swap_ctrl(uint32_t data, int strb, int64_t edge, const transfer_t *transfer) {
+  int64_t check;
 
-  if (value == (uint32_t)armed) {
+  if (!(strb & 1) || (!(data & 1) && !arm_reads(edge))) {
     return 0;
   }
-  if (value) {
-    bank_states(edge, &active, state);
-    if (state[!active] != BANK_STANDBY) {
+
+  // An ARM = 1 write over edges e_s + 2 to e_s + 4 of a swap made while idle
+  // can be accepted as a write that changes nothing or as one that arms. The
+  // block's PSLVERR does not tell them apart, so the later edge is taken.
+  if (data & 1) {
+    if (!bank_judge(arm_rule, CMM_IDLE_CLEAR, edge, transfer, 1, &check)) {
       return refuse_busy();
+    }
+    if (arm_reads(check)) {
+      return 0;
     }
     model.armed       = 1;
     model.arm_from    = edge + 1;
@@ -316,14 +396,16 @@ static int write_swap_ctrl(uint32_t data, int strb, int64_t edge) {
   return 0;
 }
 
-static int write_global(int offset, uint32_t data, int strb, int64_t edge, int idle) {
+static int write_global(int offset, uint32_t data, int strb, int64_t edge, int idle,
+                        const transfer_t *transfer) {
   uint32_t value;
+  int64_t  check;
 
   switch (offset) {
     case REG_CTRL:
       value = merge(model.ctrl, data, strb) & 1;
       if (value) {
-        if (!idle || model.latency < (uint32_t)latency_min() || !gates_ok()) {
+        if (idle != CMM_IDLE_SET || model.latency < (uint32_t)latency_min() || !gates_ok()) {
           return 1;
         }
         if (!model.ctrl) {
@@ -349,7 +431,7 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_LATENCY:
-      if (!idle) {
+      if (idle != CMM_IDLE_SET) {
         return refuse_busy();
       }
       value = merge(model.latency, data, strb) & 0xFFF;
@@ -361,10 +443,10 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_MODEL:
-      if (!page_writable(edge, idle)) {
+      value = merge(model.bank[model.bank_sel].trees, data, strb) & 0x7F;
+      if (!page_writable(edge, idle, transfer, value >= 1 && value <= CMM_TREES)) {
         return refuse_busy();
       }
-      value = merge(model.bank[model.bank_sel].trees, data, strb) & 0x7F;
       if (value < 1 || value > CMM_TREES) {
         return 1;
       }
@@ -379,7 +461,7 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
     case REG_BASE_SCORE_1:
     case REG_BASE_SCORE_2:
     case REG_BASE_SCORE_3:
-      if (!page_writable(edge, idle)) {
+      if (!page_writable(edge, idle, transfer, 1)) {
         return refuse_busy();
       }
       value = merge(cmm_class_read(model.bank_sel, offset), data, strb);
@@ -389,7 +471,7 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_TREE_MAX:
-      if (!idle) {
+      if (idle != CMM_IDLE_SET) {
         return refuse_busy();
       }
       value = merge(model.tree_max, data, strb) & 0x7F;
@@ -408,11 +490,11 @@ static int write_global(int offset, uint32_t data, int strb, int64_t edge, int i
       return 0;
 
     case REG_SWAP_CTRL:
-      return write_swap_ctrl(data, strb, edge);
+      return write_swap_ctrl(data, strb, edge, transfer);
 
     case REG_SWAP_LO:
     case REG_SWAP_HI:
-      if (arm_reads(edge)) {
+      if (!bank_judge(swap_time_rule, CMM_IDLE_CLEAR, edge, transfer, 1, &check)) {
         return refuse_busy();
       }
       if (offset == REG_SWAP_LO) {
@@ -586,7 +668,8 @@ static int channel_value_ok(int offset, uint32_t value) {
   }
 }
 
-static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t edge, int idle) {
+static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t edge, int idle,
+                         const transfer_t *transfer) {
   static const uint32_t masks[11] = {
     0x00000FF3, 0x3FFF3FFF, 0x3FFF3FFF, 0x00003FFF, 0x0FFF0FFF, 0,
     0x1FFFFF1F, 0xFF07FFFF, 0x001FFFFF, 0x0000FFFF, 0x00FFFFFF
@@ -619,7 +702,7 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
       return 0;
 
     case CH_SCORE_THRESHOLD:
-      if (!page_writable(edge, idle)) {
+      if (!page_writable(edge, idle, transfer, 1)) {
         return refuse_busy();
       }
       model.bank[model.bank_sel].threshold[ch] =
@@ -630,7 +713,7 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
       break;
   }
 
-  if (!idle) {
+  if (idle != CMM_IDLE_SET) {
     return refuse_busy();
   }
   value = merge(model.chan_reg[ch][offset / 4], data, strb) & masks[offset / 4];
@@ -646,7 +729,8 @@ static int write_channel(int ch, int offset, uint32_t data, int strb, int64_t ed
   return 0;
 }
 
-static int write_model_window(int offset, uint32_t data, int strb, int64_t edge, int idle) {
+static int write_model_window(int offset, uint32_t data, int strb, int64_t edge, int idle,
+                              const transfer_t *transfer) {
   bank_t *bank = &model.bank[model.bank_sel & 1];
   int     tree = offset >> 9;
   int     word = offset & 0x1FF;
@@ -654,7 +738,7 @@ static int write_model_window(int offset, uint32_t data, int strb, int64_t edge,
   if (word >= 4 * CMM_NODES && (word < 0x100 || word >= 0x100 + 4 * CMM_LEAF_PAIRS)) {
     return 1;
   }
-  if (!page_writable(edge, idle)) {
+  if (!page_writable(edge, idle, transfer, (strb & 0xF) == 0xF)) {
     return refuse_busy();
   }
   if ((strb & 0xF) != 0xF) {
@@ -675,26 +759,27 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
 
   addr &= 0xFFFF;
   msr_irq_sync();
-  if (idle) {
+  if (idle == CMM_IDLE_SET) {
     idle_push(model.idle_seen, &model.idle_seen_count, edge);
   }
   if (addr & 3) {
     return 1;
   }
   if (addr >= 0x8000) {
-    return write_model_window(addr - 0x8000, data, strb, edge, idle);
+    return write_model_window(addr - 0x8000, data, strb, edge, idle, &transfer);
   }
   if (addr >= 0x4000) {
     return 1;
   }
   if (addr >= 0x0400 && addr < 0x0800) {
-    return write_channel((addr - 0x0400) >> 6, addr & 0x3F, data, strb, edge, idle);
+    return write_channel((addr - 0x0400) >> 6, addr & 0x3F, data, strb, edge, idle,
+                         &transfer);
   }
   if (addr >= 0x0100 && addr < 0x0180) {
     return write_ring((addr - 0x0100) >> 6, addr & 0x3F, data, strb);
   }
   if (addr >= GAIN_REG_FIRST && addr < GAIN_REG_END) {
-    return gain_write(addr, data, strb, edge, idle);
+    return gain_write(addr, data, strb, edge, idle == CMM_IDLE_SET);
   }
   if (addr >= MSR_REG_FIRST && addr < MSR_REG_END) {
     return msr_write(addr, data, strb, edge, &transfer);
@@ -703,7 +788,7 @@ int cm_model_apb_write(int addr, uint32_t data, int strb, int64_t edge, int idle
     return tof_write(addr, data, strb, edge, &transfer);
   }
   if (addr < 0x0100) {
-    return write_global(addr, data, strb, edge, idle);
+    return write_global(addr, data, strb, edge, idle, &transfer);
   }
   return 1;
 }

@@ -563,6 +563,119 @@ static void case_banks(void) {
   CHECK_EQ("BANK_DRAINED not before", cm_model_drained(1526, 1526), 0);
 }
 
+// Writes whose transfers meet a change of bank state, ARM or IDLE. Either
+// outcome the block gives is taken when an edge of the transfer allows it.
+static int64_t bank_edge;
+
+static void bank_until(int64_t edge) {
+  for (; bank_edge < edge; bank_edge++) {
+    cm_model_advance(bank_edge);
+  }
+}
+
+static int bank_seen_write(int addr, uint32_t data, int64_t setup, int64_t done, int error,
+                           int idle) {
+  bank_until(done);
+  cm_model_apb_transfer(setup, error, 0);
+  return cm_model_apb_write(addr, data, 0xF, done, idle);
+}
+
+static void case_bank_transfers(void) {
+  uint32_t value;
+
+  // Running, bank 1 selected and armed for S = 500: ARM reads 0 and bank 0
+  // drains from 503, and bank 0 is STANDBY from 1527
+  cm_model_reset();
+  bank_edge = 0;
+  cm_model_apb_write(0x400, 0x241, 0xF, 0, 1);
+  CHECK_EQ("RUN", cm_model_apb_write(0x008, 1, 0xF, 10, 1), 0);
+  cm_model_apb_write(0x068, 1, 0xF, 30, 0);
+  cm_model_apb_write(0x070, 500, 0xF, 50, 0);
+  CHECK_EQ("ARM", cm_model_apb_write(0x06C, 1, 0xF, 60, 0), 0);
+
+  // ARM = 1 at the swap edge: changes nothing before 503, refused from it
+  CHECK_EQ("ARM over 497 to 500, refused by the block, accepted",
+           bank_seen_write(0x06C, 1, 497, 500, 1, 0), 0);
+  CHECK_EQ("ARM over 500 to 503, refused by the block", bank_seen_write(0x06C, 1, 500, 503, 1, 0),
+           1);
+  CHECK_EQ("ARM over 500 to 503, accepted by the block", bank_seen_write(0x06C, 1, 500, 503, 0, 0),
+           0);
+  CHECK_EQ("the accepted ARM changes nothing", swap_reg(0x06C, 504), 0);
+  CHECK_EQ("ARM over 503 to 506, accepted by the block, refused",
+           bank_seen_write(0x06C, 1, 503, 506, 0, 0), 1);
+  CHECK_EQ("one swap", cm_model_swap_count(), 1);
+
+  // SWAP_LO at the swap edge, refused while ARM reads 1
+  CHECK_EQ("SWAP_LO over 499 to 502, accepted by the block, refused",
+           bank_seen_write(0x070, 700, 499, 502, 0, 0), 1);
+  cm_model_apb_read(0x070, &value);
+  CHECK_EQ("SWAP_LO kept", value, 500);
+
+  // The new bank's page at the swap edge: ARM reads 1, then it is ACTIVE
+  CHECK_EQ("bank 1 BASE_SCORE over 501 to 504, accepted by the block, refused",
+           bank_seen_write(0x01C, 7, 501, 504, 0, 0), 1);
+
+  // Bank 0's page at the end of the drain
+  cm_model_apb_write(0x068, 0, 0xF, 1000, 0);
+  CHECK_EQ("SWAP_LO far ahead", cm_model_apb_write(0x070, 0x100000, 0xF, 1010, 0), 0);
+  CHECK_EQ("bank 0 BASE_SCORE over 1523 to 1526, accepted by the block, refused",
+           bank_seen_write(0x01C, 5, 1523, 1526, 0, 0), 1);
+  CHECK_EQ("bank 0 BASE_SCORE over 1524 to 1527, refused by the block",
+           bank_seen_write(0x01C, 5, 1524, 1527, 1, 0), 1);
+  cm_model_apb_read(0x01C, &value);
+  CHECK_EQ("BASE_SCORE unchanged by the block's refusal", value, 0);
+  CHECK_EQ("bank 0 BASE_SCORE over 1524 to 1527, accepted by the block",
+           bank_seen_write(0x01C, 5, 1524, 1527, 0, 0), 0);
+  cm_model_apb_read(0x01C, &value);
+  CHECK_EQ("BASE_SCORE written", value, 5);
+  CHECK_EQ("bank 0 MODEL 0 over 1524 to 1527 is a range error",
+           bank_seen_write(0x018, 0, 1524, 1527, 1, 0), 1);
+
+  // ARM = 1 at the end of the drain arms only when accepted
+  CHECK_EQ("ARM over 1524 to 1527, refused by the block", bank_seen_write(0x06C, 1, 1524, 1527, 1, 0),
+           1);
+  CHECK_EQ("the refused ARM leaves ARM 0", swap_reg(0x06C, 1528), 0);
+  CHECK_EQ("ARM over 1524 to 1527, accepted by the block",
+           bank_seen_write(0x06C, 1, 1524, 1527, 0, 0), 0);
+  CHECK_EQ("the accepted ARM arms from 1528", swap_reg(0x06C, 1528), 1);
+  CHECK_EQ("SWAP_LO over 1530 to 1533, accepted by the block, refused",
+           bank_seen_write(0x070, 5, 1530, 1533, 0, 0), 1);
+  CHECK_EQ("disarm", cm_model_apb_write(0x06C, 0, 0xF, 1540, 0), 0);
+  CHECK_EQ("ARM reads 0 from x + 2", swap_reg(0x06C, 1542), 0);
+
+  // IDLE set after RUN = 0 at 1600: the active bank 1's page
+  cm_model_apb_write(0x068, 1, 0xF, 1560, 0);
+  CHECK_EQ("bank 1 BASE_SCORE over 1587 to 1590, RUN set, refused",
+           bank_seen_write(0x01C, 9, 1587, 1590, 0, CMM_IDLE_RISING), 1);
+  CHECK_EQ("RUN = 0", cm_model_apb_write(0x008, 0, 0xF, 1600, 0), 0);
+  CHECK_EQ("bank 1 BASE_SCORE over 1603 to 1606 with IDLE clear, accepted by the block, refused",
+           bank_seen_write(0x01C, 9, 1603, 1606, 0, CMM_IDLE_CLEAR), 1);
+  CHECK_EQ("bank 1 BASE_SCORE over 1608 to 1611, IDLE rising, refused by the block",
+           bank_seen_write(0x01C, 9, 1608, 1611, 1, CMM_IDLE_RISING), 1);
+  CHECK_EQ("bank 1 BASE_SCORE over 1613 to 1616, IDLE rising, accepted by the block",
+           bank_seen_write(0x01C, 9, 1613, 1616, 0, CMM_IDLE_RISING), 0);
+  cm_model_apb_read(0x01C, &value);
+  CHECK_EQ("bank 1 BASE_SCORE written", value, 9);
+  bank_until(1620);
+  cm_model_idle(1620);
+  CHECK_EQ("bank 1 BASE_SCORE over 1625 to 1628 after IDLE seen, refused by the block, accepted",
+           bank_seen_write(0x01C, 3, 1625, 1628, 1, CMM_IDLE_RISING), 0);
+
+  // A drain ended by IDLE after RUN = 0 at 2100: swap to bank 0 at 2000
+  CHECK_EQ("RUN again", cm_model_apb_write(0x008, 1, 0xF, 1700, 1), 0);
+  cm_model_apb_write(0x070, 2000, 0xF, 1710, 0);
+  CHECK_EQ("ARM for 2000", cm_model_apb_write(0x06C, 1, 0xF, 1720, 0), 0);
+  CHECK_EQ("SWAP_LO far ahead again", bank_seen_write(0x070, 0x200000, 2047, 2050, 0, 0), 0);
+  CHECK_EQ("ARM over 2080 to 2083 while running, accepted by the block, refused",
+           bank_seen_write(0x06C, 1, 2080, 2083, 0, CMM_IDLE_RISING), 1);
+  CHECK_EQ("RUN = 0 in the drain", bank_seen_write(0x008, 0, 2097, 2100, 0, 0), 0);
+  CHECK_EQ("ARM over 2150 to 2153, drain end not placed, accepted by the block",
+           bank_seen_write(0x06C, 1, 2150, 2153, 0, CMM_IDLE_RISING), 0);
+  CHECK_EQ("armed from 2154", swap_reg(0x06C, 2154), 1);
+  CHECK_EQ("disarm after the IDLE drain", cm_model_apb_write(0x06C, 0, 0xF, 2160, 0), 0);
+  CHECK_EQ("two swaps", cm_model_swap_count(), 2);
+}
+
 
 // ============================================================================
 // Model classes
@@ -2781,6 +2894,7 @@ int main(void) {
   case_sync();
   case_trigger_states();
   case_banks();
+  case_bank_transfers();
   case_class_registers();
   case_class_decision();
   case_class_records();
