@@ -91,6 +91,8 @@ package cm_tb_pkg;
   import "DPI-C" function int unsigned cm_tof_status(input longint edge_k);
   import "DPI-C" function int cm_tof_status_window(
     input longint first, input longint last, output int unsigned status);
+  import "DPI-C" function int cm_tof_status_allowed(
+    input longint first, input longint last, input int unsigned value);
   import "DPI-C" function int cm_tof_mapped(input int addr);
   import "DPI-C" function int unsigned cm_tof_register(input int addr);
   import "DPI-C" function longint cm_tof_last_edge();

@@ -237,11 +237,25 @@
   endtask
 
   // TOF_STATUS against the states of section 19.3 and the model
+  // SATURATED may be set as late as 8 edges after the later edge of the pair
+  // that passes 2^32 - 1 (section 19.4), so it is free at the first 8 edges
+  // at which the model shows it
+  function automatic bit tof_saturated_free(longint edge_k);
+    int unsigned current;
+    int unsigned earlier;
+    current = cm_tof_status(edge_k);
+    if (!current[TOF_ST_SATURATED]) return 1'b0;
+    if (edge_k < TOF_SATURATE_EDGES) return 1'b1;
+    earlier = cm_tof_status(edge_k - TOF_SATURATE_EDGES);
+    return !earlier[TOF_ST_SATURATED];
+  endfunction
+
   function automatic void tof_status_judge(int unsigned value, longint setup, longint done,
                                            string label);
     bit          state_found;
     bit          model_found;
     int unsigned model_value;
+    int unsigned mask;
     if ((value & ~32'h0000_010F) != 0 || value[TOF_ST_BUSY] != |value[TOF_ST_DRAINING:TOF_ST_CLEARING]
         || $countones(value[TOF_ST_DRAINING:TOF_ST_CLEARING]) > 1) begin
       tb_error($sformatf("%s: TOF_STATUS 0x%08h is not a state of section 19.3", label, value));
@@ -252,9 +266,15 @@
     model_found = 1'b0;
     for (longint edge_k = setup; edge_k <= done; edge_k++) begin
       if (tof_state_bits(tof_state_at(edge_k)) == (value & 'hF)) state_found = 1'b1;
-      if (cm_tof_status(edge_k) == value) model_found = 1'b1;
+      mask = tof_saturated_free(edge_k) ? ~(32'h1 << TOF_ST_SATURATED) : '1;
+      if (((cm_tof_status(edge_k) ^ value) & mask) == 0) model_found = 1'b1;
     end
     tb_reads_checked++;
+    if (int'(model_found) != cm_tof_status_allowed(setup, done, value)) begin
+      tb_error($sformatf("%s: TOF_STATUS 0x%08h over edges %0d to %0d: the model's status window gives %0d, section 19.4 %0d",
+                         label, value, setup, done, cm_tof_status_allowed(setup, done, value),
+                         model_found));
+    end
     if (!state_found) begin
       tb_error($sformatf("%s: TOF_STATUS 0x%08h over edges %0d to %0d, state 0x%0h to 0x%0h by section 19.3",
                          label, value, setup, done, tof_state_bits(tof_state_at(setup)),
@@ -266,8 +286,8 @@
                            setup, done, model_value));
       end
     end else if (!model_found) begin
-      tb_error($sformatf("%s: TOF_STATUS 0x%08h, model 0x%08h to 0x%08h over edges %0d to %0d", label,
-                         value, cm_tof_status(setup), cm_tof_status(done), setup, done));
+      tb_error($sformatf("%s: TOF_STATUS 0x%08h, model 0x%08h to 0x%08h over edges %0d to %0d, SATURATED free for 8 edges after its pair",
+                         label, value, cm_tof_status(setup), cm_tof_status(done), setup, done));
     end
   endfunction
 

@@ -164,13 +164,16 @@
     tof_status(label, value);
     if (value[TOF_ST_SATURATED]) tb_error($sformatf("%s: SATURATED set by a bin that reached 2^32 - 1 exactly", label));
 
-    // The third passes it: SATURATED is clear before its stop and set 8
-    // edges after
+    // The third passes it: SATURATED is clear before its stop, either way in
+    // the 8 edges from it and set after
     edge_k = tof_align(0, tof_ahead(200));
     tof_saturation_shot(edge_k);
     tof_read_at(REG_TOF_STATUS, edge_k - 8, {label, " before the third pair"}, value);
     if (tof_op_done >= edge_k + 1) tb_error($sformatf("%s: status read ran to edge %0d", label, tof_op_done));
     if (value[TOF_ST_SATURATED]) tb_error($sformatf("%s: SATURATED set before the pair that passes 2^32 - 1", label));
+    tof_read_at(REG_TOF_STATUS, edge_k + 2, {label, " within 8 edges of the third pair"}, value);
+    tb_note($sformatf("%s: TOF_STATUS 0x%08h over edges %0d to %0d, the stop at %0d", label, value,
+                      tof_op_setup, tof_op_done, edge_k + 1));
     tof_read_at(REG_TOF_STATUS, edge_k + 1 + TOF_SATURATE_EDGES, {label, " after the third pair"}, value);
     if (!value[TOF_ST_SATURATED]) begin
       tb_error($sformatf("%s: SATURATED clear in TOF_STATUS read from edge %0d, 8 edges after the stop at %0d",
