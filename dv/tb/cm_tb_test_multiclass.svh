@@ -487,4 +487,13 @@
     check_record_banks(label, counts);
     if (counts[0] == 0 || counts[1] == 0) tb_error($sformatf("%s: records of one bank only", label));
     class_counts(label);
+
+    // Page, ARM and swap-time writes at each edge around a change of state
+    edge_seen = '{default: 0};
+    start_run();
+    samples(40);
+    swap_edge_writes(label);
+    stop_run({label, " writes at the swap edge and the end of the drain"}, 1'b0);
+    idle_edge_writes(label);
+    edge_summary(label);
   endtask

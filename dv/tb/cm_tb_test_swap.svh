@@ -221,6 +221,358 @@
   endtask
 
   // ==========================================================================
+  // Accesses at planned edges
+  // ==========================================================================
+  // A transfer starts at the setup edge it is given unless that edge has
+  // passed, and its setup and completion edges are kept
+  localparam int MODEL_IDLE_CLEAR  = 0;
+  localparam int MODEL_IDLE_SET    = 1;
+  localparam int MODEL_IDLE_RISING = 2;
+
+  longint placed_setup;
+  longint placed_done;
+
+  task automatic placed_transfer(input bit write, input int addr, input int unsigned data,
+                                 input longint target, output int unsigned rdata, output bit error);
+    while (tb_edge < target - 2) begin
+      @(posedge cm_tb.clk);
+      #(AT_HOST);
+    end
+    while (cm_tb.u_apb.busy) @(posedge cm_tb.clk);
+    cm_tb.u_apb.busy = 1'b1;
+    #(AT_HOST);
+    placed_setup = tb_edge + 2;
+    cm_tb.u_apb.transfer(write, addr, data, 'hF, rdata, error, placed_done);
+    cm_tb.u_apb.busy = 1'b0;
+    if (target >= 0 && placed_setup != target) begin
+      tb_error($sformatf("transfer of 0x%04h set up at edge %0d, planned %0d", addr, placed_setup,
+                         target));
+    end
+  endtask
+
+  // The model is told the transfer and the IDLE state of its edges, and must
+  // give the block's PSLVERR
+  task automatic placed_write(input int addr, input int unsigned data, input longint target,
+                              input int idle, input string what, output bit error);
+    int unsigned unused;
+    int          expected;
+    placed_transfer(1'b1, addr, data, target, unused, error);
+    cm_model_apb_transfer(placed_setup, int'(error), 0);
+    expected = cm_model_apb_write(addr, data, 'hF, placed_done, idle);
+    if (expected != int'(error)) begin
+      tb_error($sformatf("%s: write 0x%04h <- 0x%08h over edges %0d to %0d: PSLVERR %0d, model %0d",
+                         what, addr, data, placed_setup, placed_done, error, expected));
+    end
+  endtask
+
+  // STATUS.IDLE, told to the model when set
+  task automatic placed_idle(input longint target, output bit idle);
+    int unsigned status;
+    bit          error;
+    placed_transfer(1'b0, REG_STATUS, 0, target, status, error);
+    if (error) tb_error($sformatf("STATUS read over edges %0d to %0d refused", placed_setup, placed_done));
+    idle = status[STATUS_IDLE];
+    if (idle) cm_model_idle(placed_done);
+  endtask
+
+  // ==========================================================================
+  // Writes at a change of bank state
+  // ==========================================================================
+  // Kinds of write, each placed at edges around one change. A side is known
+  // when the transfer lies wholly before or after the change, and its
+  // outcome is then the specification's. A write that meets the change may
+  // go either way, and the model follows the block.
+  localparam int EDGE_KINDS      = 7;
+  localparam int KIND_SWAP_ARM   = 0;
+  localparam int KIND_SWAP_TIME  = 1;
+  localparam int KIND_SWAP_PAGE  = 2;
+  localparam int KIND_DRAIN_PAGE = 3;
+  localparam int KIND_DRAIN_ARM  = 4;
+  localparam int KIND_IDLE_PAGE  = 5;
+  localparam int KIND_IDLE_ARM   = 6;
+
+  localparam int SIDE_BEFORE = 0;
+  localparam int SIDE_MEETS  = 1;
+  localparam int SIDE_AFTER  = 2;
+
+  string kind_name[EDGE_KINDS] = '{"ARM = 1 at the swap edge", "SWAP_LO at the swap edge",
+                                   "new bank's page at the swap edge",
+                                   "old bank's page at the end of the drain",
+                                   "ARM = 1 at the end of the drain",
+                                   "active bank's page at the edge IDLE sets",
+                                   "ARM = 1 at the end of a drain ended by IDLE"};
+  bit    accepted_before[EDGE_KINDS] = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0};
+  bit    accepted_after[EDGE_KINDS]  = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+  int    edge_seen[EDGE_KINDS][3][2];
+
+  function automatic int side_of(longint setup, longint done, longint change);
+    if (done < change) return SIDE_BEFORE;
+    if (setup >= change) return SIDE_AFTER;
+    return SIDE_MEETS;
+  endfunction
+
+  // The outcome against its side, then CFG_ERROR, which every refusal of
+  // these writes raises
+  task automatic edge_judge(input int kind, input longint setup, input longint done, input int side,
+                            input bit error, input string what);
+    int unsigned status;
+    bit          fixed;
+    bit          accepted;
+    edge_seen[kind][side][!error]++;
+    fixed    = side != SIDE_MEETS || accepted_before[kind] == accepted_after[kind];
+    accepted = side == SIDE_AFTER ? accepted_after[kind] : accepted_before[kind];
+    if (fixed && error == accepted) begin
+      tb_error($sformatf("%s: write over edges %0d to %0d %s, %s expected", what, setup, done,
+                         error ? "refused" : "accepted", accepted ? "accepted" : "refused"));
+    end
+    cm_tb.u_apb.read_ok(REG_IRQ_STATUS, status);
+    tb_reads_checked++;
+    if (status[IRQ_CFG_ERROR] != error) begin
+      tb_error($sformatf("%s: IRQ_STATUS 0x%04h after a write %s", what, status,
+                         error ? "refused" : "accepted"));
+    end
+  endtask
+
+  task automatic edge_cause_clear();
+    bit error;
+    cm_tb.u_apb.write_known(REG_IRQ_STATUS, 1 << IRQ_CFG_ERROR, 'hF, 1'b0, error);
+  endtask
+
+  // A register read back after a placed write, through the driver against
+  // the model, and here against the outcome
+  task automatic edge_read_back(input int addr, input int unsigned kept, input int unsigned written,
+                                input bit error, input string what);
+    int unsigned seen;
+    cm_tb.u_apb.read_ok(addr, seen);
+    tb_reads_checked++;
+    if (seen != (error ? kept : written)) begin
+      tb_error($sformatf("%s: 0x%04h reads 0x%08h after a write of 0x%08h %s over 0x%08h", what, addr,
+                         seen, written, error ? "refused" : "accepted", kept));
+    end
+  endtask
+
+  // ARM read after a placed ARM = 1 write, then a disarm of what it armed
+  task automatic edge_arm_back(input bit error, input string what);
+    int unsigned value;
+    bit          refused;
+    swap_read(REG_SWAP_CTRL, what, value);
+    if (value[0] != !error) begin
+      tb_error($sformatf("%s: ARM reads %0d after a write %s", what, value[0],
+                         error ? "refused" : "accepted"));
+    end
+    if (value[0]) begin
+      cm_tb.u_apb.write_known(REG_SWAP_CTRL, 0, 'hF, 1'b0, refused);
+      swap_read(REG_SWAP_CTRL, {what, ", disarmed"}, value);
+      if (value[0]) tb_error($sformatf("%s: ARM reads 1 after the disarm", what));
+    end
+  endtask
+
+  // A swap time far ahead, so that an accepted ARM = 1 arms a swap that the
+  // test then cancels
+  task automatic edge_far_swap_time();
+    longint far;
+    bit     error;
+    far = tb_edge + (longint'(1) << 40);
+    cm_tb.u_apb.write_known(REG_SWAP_LO, far[31:0], 'hF, 1'b0, error);
+    cm_tb.u_apb.write_known(REG_SWAP_HI, 32'(far[47:32]), 'hF, 1'b0, error);
+    if (error) tb_error("swap time refused while ARM reads 0");
+  endtask
+
+  // ==========================================================================
+  // Writes at the swap edge and at the end of the drain
+  // ==========================================================================
+  // Running with no pulses, so the old bank drains for exactly L edges. Each
+  // swap takes one write set up at an offset from e_s + 3 and one at the same
+  // offset from the first STANDBY edge e_s + L + 3.
+  localparam int PLACED_FIRST = -5;
+  localparam int PLACED_LAST  = 1;
+
+  task automatic swap_edge_writes(input string label);
+    int offsets;
+    int page;
+    offsets = PLACED_LAST - PLACED_FIRST + 1;
+    page    = ch_reg(15, CH_SCORE_THRESHOLD);
+    for (int trial = 0; trial < 3 * offsets; trial++) begin
+      int          offset;
+      int          swap_kind;
+      int          drain_kind;
+      int          old_bank;
+      int          addr;
+      longint      swap_time;
+      longint      change;
+      int unsigned kept;
+      int unsigned data;
+      bit          error;
+      string       what;
+      offset     = PLACED_FIRST + trial % offsets;
+      swap_kind  = trial / offsets;
+      drain_kind = KIND_DRAIN_PAGE + swap_kind % 2;
+      old_bank   = active_bank;
+
+      // Swap edge
+      what = $sformatf("%s: %s, set up at e_s + 3 + (%0d)", label, kind_name[swap_kind], offset);
+      cm_tb.u_apb.write_known(REG_BANK_SEL, 1 - old_bank, 'hF, 1'b0, error);
+      @(posedge cm_tb.clk);
+      #(AT_HOST);
+      swap_time = tb_edge + 300;
+      arm_swap(swap_time);
+      change = swap_time + 3;
+      case (swap_kind)
+        KIND_SWAP_ARM: begin
+          addr = REG_SWAP_CTRL;
+          data = 1;
+        end
+        KIND_SWAP_TIME: begin
+          addr = REG_SWAP_LO;
+          data = swap_time[31:0] ^ 'h00A5_0000;
+          kept = swap_time[31:0];
+        end
+        default: begin
+          addr = page;
+          data = 'h0040_0000 + trial;
+          cm_tb.u_apb.read_ok(page, kept);
+        end
+      endcase
+      edge_cause_clear();
+      placed_write(addr, data, change + offset, MODEL_IDLE_CLEAR, what, error);
+      edge_judge(swap_kind, placed_setup, placed_done, side_of(placed_setup, placed_done, change),
+                 error, what);
+      wait_swap(what);
+      if (swap_kind == KIND_SWAP_TIME) edge_read_back(addr, kept, data, error, what);
+      if (swap_kind == KIND_SWAP_PAGE) edge_read_back(addr, kept, data & 'hFF_FFFF, error, what);
+
+      // End of the drain
+      what   = $sformatf("%s: %s, set up at e_s + L + 3 + (%0d)", label, kind_name[drain_kind], offset);
+      change = swap_time + longint'(latency) + 3;
+      if (drain_kind == KIND_DRAIN_PAGE) begin
+        cm_tb.u_apb.write_known(REG_BANK_SEL, old_bank, 'hF, 1'b0, error);
+        cm_tb.u_apb.read_ok(page, kept);
+        addr = page;
+        data = 'h0050_0000 + trial;
+      end else begin
+        edge_far_swap_time();
+        addr = REG_SWAP_CTRL;
+        data = 1;
+      end
+      edge_cause_clear();
+      placed_write(addr, data, change + offset, MODEL_IDLE_CLEAR, what, error);
+      edge_judge(drain_kind, placed_setup, placed_done, side_of(placed_setup, placed_done, change),
+                 error, what);
+      if (drain_kind == KIND_DRAIN_PAGE) edge_read_back(page, kept, data & 'hFF_FFFF, error, what);
+      else edge_arm_back(error, what);
+      wait_drained(what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Writes at the edge IDLE sets
+  // ==========================================================================
+  // A pulse triggered on channel 0 before the swap edge keeps IDLE clear
+  // after RUN = 0 until about its strobe, and IDLE then ends the drain. The
+  // specification does not give the edge IDLE sets, so each write is placed
+  // at an offset from an estimate, and STATUS reads just before and after it
+  // tell its side.
+  localparam int     IDLE_FIRST    = -12;
+  localparam int     IDLE_LAST     = 6;
+  localparam longint IDLE_ESTIMATE = 2;
+
+  task automatic idle_edge_writes(input string label);
+    int offsets;
+    int page;
+    offsets = IDLE_LAST - IDLE_FIRST + 1;
+    page    = ch_reg(15, CH_SCORE_THRESHOLD);
+    for (int trial = 0; trial < 2 * offsets; trial++) begin
+      int          offset;
+      int          kind;
+      int          side;
+      int          addr;
+      longint      swap_time;
+      longint      prior;
+      longint      trigger;
+      longint      start;
+      longint      target;
+      longint      write_setup;
+      longint      write_done;
+      int unsigned kept;
+      int unsigned data;
+      bit          idle_before;
+      bit          idle_after;
+      bit          error;
+      string       what;
+      kind   = KIND_IDLE_PAGE + trial % 2;
+      offset = IDLE_FIRST + trial / 2;
+      what   = $sformatf("%s: %s, set up at the estimate + (%0d)", label, kind_name[kind], offset);
+
+      // Swap, then the pulse that holds IDLE clear past RUN = 0
+      start_run();
+      samples(20);
+      @(posedge cm_tb.clk);
+      #(AT_HOST);
+      swap_time = tb_edge + 200;
+      arm_swap(swap_time);
+      prior = cm_model_trigger_edge(0);
+      fire(0, 1.0, 2000.0, 0);
+      start = tb_edge;
+      while (cm_model_trigger_edge(0) == prior && tb_edge - start < 400) cycles(1);
+      trigger = cm_model_trigger_edge(0);
+      if (trigger == prior || trigger > swap_time - 20) begin
+        tb_error($sformatf("%s: pulse triggered at edge %0d, swap edge %0d", what, trigger, swap_time));
+      end
+      cm_tb.u_apb.write_known(REG_CTRL, 0, 'hF, 1'b0, error);
+      wait_swap(what);
+
+      if (kind == KIND_IDLE_PAGE) begin
+        cm_tb.u_apb.write_known(REG_BANK_SEL, active_bank, 'hF, 1'b0, error);
+        cm_tb.u_apb.read_ok(page, kept);
+        addr = page;
+        data = 'h0060_0000 + trial;
+      end else begin
+        edge_far_swap_time();
+        addr = REG_SWAP_CTRL;
+        data = 1;
+      end
+      edge_cause_clear();
+
+      // IDLE read clear after the write leaves it wholly before the edge IDLE
+      // sets, and read set before it leaves it wholly after
+      target = trigger + longint'(latency) + IDLE_ESTIMATE + offset;
+      placed_idle(target - 5, idle_before);
+      placed_write(addr, data, target, idle_before ? MODEL_IDLE_SET : MODEL_IDLE_RISING, what, error);
+      write_setup = placed_setup;
+      write_done  = placed_done;
+      placed_idle(-1, idle_after);
+      if (idle_before && !idle_after) tb_error($sformatf("%s: IDLE read set, then clear", what));
+      if (write_done >= swap_time + longint'(latency) + 3) begin
+        tb_error($sformatf("%s: write completed at edge %0d, past the drain of L edges", what, write_done));
+      end
+      side = idle_before ? SIDE_AFTER : (idle_after ? SIDE_MEETS : SIDE_BEFORE);
+      edge_judge(kind, write_setup, write_done, side, error, what);
+      if (kind == KIND_IDLE_PAGE) edge_read_back(page, kept, data & 'hFF_FFFF, error, what);
+      else edge_arm_back(error, what);
+      stop_run(what, 1'b0);
+      wait_drained(what);
+    end
+  endtask
+
+  // Every kind at both sides of its change and meeting it
+  task automatic edge_summary(input string label);
+    for (int kind = 0; kind < EDGE_KINDS; kind++) begin
+      tb_note($sformatf("%s: %s: before %0d accepted %0d refused, meeting %0d accepted %0d refused, after %0d accepted %0d refused",
+                        label, kind_name[kind], edge_seen[kind][SIDE_BEFORE][1],
+                        edge_seen[kind][SIDE_BEFORE][0], edge_seen[kind][SIDE_MEETS][1],
+                        edge_seen[kind][SIDE_MEETS][0], edge_seen[kind][SIDE_AFTER][1],
+                        edge_seen[kind][SIDE_AFTER][0]));
+      for (int side = SIDE_BEFORE; side <= SIDE_AFTER; side++) begin
+        if (edge_seen[kind][side][0] + edge_seen[kind][side][1] == 0) begin
+          tb_error($sformatf("%s: no write of %s %s", label, kind_name[kind],
+                             side == SIDE_BEFORE ? "before its change"
+                                                 : (side == SIDE_AFTER ? "after its change" : "meeting its change")));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Checks on the records of a run
   // ==========================================================================
   // Trigger port edge from the 13-bit stamp, which the issue edge follows by
