@@ -434,7 +434,7 @@
         end
       endcase
       edge_cause_clear();
-      placed_write(addr, data, change + offset, MODEL_IDLE_CLEAR, what, error);
+      placed_write(addr, data, change + longint'(offset), MODEL_IDLE_CLEAR, what, error);
       edge_judge(swap_kind, placed_setup, placed_done, side_of(placed_setup, placed_done, change),
                  error, what);
       wait_swap(what);
@@ -455,7 +455,7 @@
         data = 1;
       end
       edge_cause_clear();
-      placed_write(addr, data, change + offset, MODEL_IDLE_CLEAR, what, error);
+      placed_write(addr, data, change + longint'(offset), MODEL_IDLE_CLEAR, what, error);
       edge_judge(drain_kind, placed_setup, placed_done, side_of(placed_setup, placed_done, change),
                  error, what);
       if (drain_kind == KIND_DRAIN_PAGE) edge_read_back(page, kept, data & 'hFF_FFFF, error, what);
@@ -535,7 +535,7 @@
 
       // IDLE read clear after the write leaves it wholly before the edge IDLE
       // sets, and read set before it leaves it wholly after
-      target = trigger + longint'(latency) + IDLE_ESTIMATE + offset;
+      target = trigger + longint'(latency) + IDLE_ESTIMATE + longint'(offset);
       placed_idle(target - 5, idle_before);
       placed_write(addr, data, target, idle_before ? MODEL_IDLE_SET : MODEL_IDLE_RISING, what, error);
       write_setup = placed_setup;
