@@ -120,6 +120,7 @@ int main(void) {
   case_sync();
   case_trigger_states();
   case_banks();
+  case_bank_transfers();
   case_class_registers();
   case_class_decision();
   case_class_records();

@@ -51,6 +51,7 @@ void case_trigger_states(void);
 
 // Model banks and classes
 void case_banks(void);
+void case_bank_transfers(void);
 void case_class_registers(void);
 void case_class_decision(void);
 void case_class_records(void);
