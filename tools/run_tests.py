@@ -143,13 +143,24 @@ def sim2_steps(test, folder, options):
         "--seed", seed] + extra + test["plusargs"] + [f"+outdir={folder}"]]
 
 
+def earlier_tests(test):
+    """Tests named in the TOP column of a script line, none for -."""
+    return [] if test["top"] == "-" else test["top"].split(",")
+
+
 def script_steps(test, folder, options):
-    """A Python check: TOP names the earlier test whose files it reads (- for none),
-    FILELIST the script."""
-    after = str(Path(options.build) / test["top"])
-    return [[sys.executable, test["filelist"]] +
-            [word.replace("{after}", after).replace("{outdir}", str(folder))
-             for word in test["plusargs"]]]
+    """A Python check: TOP names the earlier tests whose files it reads (- for none),
+    FILELIST the script. An argument holding {after} is given once for each
+    earlier test, in the order of TOP."""
+    afters = [str(Path(options.build) / name) for name in earlier_tests(test)]
+    words = []
+    for word in test["plusargs"]:
+        word = word.replace("{outdir}", str(folder))
+        if "{after}" in word:
+            words += [word.replace("{after}", after) for after in afters]
+        else:
+            words.append(word)
+    return [[sys.executable, test["filelist"]] + words]
 
 
 def run_test(test, options):
@@ -170,10 +181,12 @@ def run_test(test, options):
             build_reason = options.built.get(str(verilator_build_folder(test, options)))
             if build_reason:
                 steps, reason = [], f"build: {build_reason}"
-        if test["simulator"] == "script" and test["top"] != "-" and \
-                options.results.get(test["top"], "missing"):
-            steps = []
-            reason = f"earlier test {test['top']}: {options.results.get(test['top'], 'not run')}"
+        if test["simulator"] == "script":
+            for name in earlier_tests(test):
+                if options.results.get(name, "missing"):
+                    steps = []
+                    reason = f"earlier test {name}: {options.results.get(name, 'not run')}"
+                    break
         for command in steps:
             code = run_step(command, log, deadline, os.getcwd())
             if code is None:
@@ -316,10 +329,13 @@ def main():
     for test in tests:
         if test["simulator"] == "verilator":
             models.setdefault(str(verilator_build_folder(test, options)), []).append(test)
-    waiting = {}
+    # A script waits for every earlier test that it names
+    waiting, dependents = {}, {}
     for test in tests:
-        if test["simulator"] == "script" and test["top"] != "-":
-            waiting.setdefault(test["top"], []).append(test)
+        if test["simulator"] == "script" and earlier_tests(test):
+            waiting[test["name"]] = set(earlier_tests(test))
+            for name in waiting[test["name"]]:
+                dependents.setdefault(name, []).append(test)
 
     scheduler = Scheduler(max(1, options.jobs))
     for folder, model_tests in models.items():
@@ -328,7 +344,7 @@ def main():
     for test in tests:
         if test["simulator"] == "sim2":
             scheduler.submit(PRIORITY_SIM2, ("test", test), lambda t=test: run_test(t, options))
-        elif test["simulator"] == "script" and test["top"] == "-":
+        elif test["simulator"] == "script" and not earlier_tests(test):
             scheduler.submit(PRIORITY_SCRIPT, ("test", test), lambda t=test: run_test(t, options))
 
     for (kind, item), result in scheduler.results():
@@ -343,12 +359,17 @@ def main():
             continue
         options.results[item["name"]] = result[1]
         report(result, counts)
-        for script in waiting.pop(item["name"], []):
-            scheduler.submit(PRIORITY_SCRIPT, ("test", script),
-                             lambda t=script: run_test(t, options))
-    for scripts in waiting.values():
-        for script in scripts:
-            report(run_test(script, options), counts)
+        for script in dependents.pop(item["name"], []):
+            waiting[script["name"]].discard(item["name"])
+            if not waiting[script["name"]]:
+                del waiting[script["name"]]
+                scheduler.submit(PRIORITY_SCRIPT, ("test", script),
+                                 lambda t=script: run_test(t, options))
+
+    # Scripts whose earlier tests were not all run fail here
+    for test in tests:
+        if test["name"] in waiting:
+            report(run_test(test, options), counts)
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     print(f"{counts['known']} known issues ({counts['known_passing']} of them passing)")
     return 1 if counts["failed"] else 0
