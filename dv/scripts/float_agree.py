@@ -5,12 +5,17 @@
 """Compare recorded decisions with a float64 NumPy evaluation of the model.
 
 The model is the unquantized float model of train_model.py, so a miss is a
-decision that quantization moved. The records file has one event a line:
+decision that quantization moved. A records file has one event a line:
 channel, class, score and features 0 to 7 in decimal (further columns are
 ignored). Every miss is printed with its distance to the score threshold and
 to the nearest node threshold on the float path. A threshold node's distance
 is |f_i - t| and a ratio node's |f_i - r f_j|, both in feature units.
 Agreement below 99.8% fails.
+
+Several records files, such as the shards of one run on different seeds, are
+judged as one set of events, and a miss then also names its file. A file
+with fewer records than --min-records, or a set with fewer events than
+--min-events, fails.
 
 A softmax model (a JSON with "classes") is compared by its winning model
 class, on every record, including those that a flag decides. Each line then
@@ -45,6 +50,27 @@ def load_records(path, columns=11):
                 raise ValueError(f"{path}:{number}: expected {columns} columns")
             rows.append([int(word) for word in words[:columns]])
     return np.array(rows, dtype=np.int64).reshape(-1, columns)
+
+
+def load_shards(paths, columns, min_records):
+    """Records of every file in turn, and the file and line index of each."""
+    parts, sources, indices = [], [], []
+    for number, path in enumerate(paths):
+        records = load_records(path, columns)
+        print(f"{path}: {len(records)} records")
+        if len(records) < min_records:
+            raise ValueError(f"{path}: {len(records)} records, fewer than {min_records}")
+        parts.append(records)
+        sources.append(np.full(len(records), number, dtype=np.int64))
+        indices.append(np.arange(len(records), dtype=np.int64))
+    return np.concatenate(parts), np.concatenate(sources), np.concatenate(indices)
+
+
+def event_name(paths, sources, indices, index):
+    """A miss's event number, within its own file where there are several."""
+    if len(paths) == 1:
+        return f"event {index}"
+    return f"event {indices[index]} of {paths[sources[index]]}"
 
 
 def node_test(node, features):
@@ -100,7 +126,7 @@ def winners(score, threshold):
     return margin, winner, gap
 
 
-def agree_classes(records, model, column):
+def agree_classes(records, model, column, name):
     features = records[:, 3:11]
     recorded = records[:, column - 1]
     margins = (records[:, 2] + (1 << 23)) % (1 << 24) - (1 << 23)
@@ -112,7 +138,7 @@ def agree_classes(records, model, column):
     for index in misses:
         tree, position = where[index]
         kind = model["trees"][tree]["nodes"][position]["type"]
-        print(f"miss: event {index} channel {records[index, 0]} class {records[index, 1]} "
+        print(f"miss: {name(index)} channel {records[index, 0]} class {records[index, 1]} "
               f"model class {recorded[index]} float model class {expected[index]} "
               f"margin {margins[index]} float margin {margin[index]:.6f} "
               f"margin distance {abs(margin[index] - threshold):.6f} "
@@ -125,27 +151,39 @@ def agree_classes(records, model, column):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("records")
+    parser.add_argument("records", nargs="+")
     parser.add_argument("model")
     parser.add_argument("--class-column", type=int, default=12,
                         help="column of the recorded model class, counted from 1")
+    parser.add_argument("--min-records", type=int, default=1,
+                        help="fewest records that each file must hold")
+    parser.add_argument("--min-events", type=int, default=1,
+                        help="fewest events of all files together")
     args = parser.parse_args()
+    paths = args.records
 
     try:
         model = json.load(open(args.model))
         multi = "classes" in model
         if multi and args.class_column < 12:
             raise ValueError("the model class column must follow the features")
-        records = load_records(args.records, args.class_column if multi else 11)
+        records, sources, indices = load_shards(paths, args.class_column if multi else 11,
+                                                args.min_records)
     except (OSError, ValueError) as error:
         print(f"float_agree: {error}")
         return 1
     if len(records) == 0:
         print("float_agree: no records")
         return 1
+    if len(records) < args.min_events:
+        print(f"float_agree: {len(records)} events, fewer than {args.min_events}")
+        return 1
+
+    def name(index):
+        return event_name(paths, sources, indices, index)
 
     if multi:
-        misses = agree_classes(records, model, args.class_column)
+        misses = agree_classes(records, model, args.class_column, name)
         agreement = 100.0 * (len(records) - len(misses)) / len(records)
         print(f"{len(records)} events, {len(misses)} misses, agreement {agreement:.3f}%")
         return 0 if agreement >= AGREEMENT_MIN else 1
@@ -163,7 +201,7 @@ def main():
     for index in misses:
         tree, position = where[index]
         kind = model["trees"][tree]["nodes"][position]["type"]
-        print(f"miss: event {index} channel {records[index, 0]} class {classes[index]} "
+        print(f"miss: {name(index)} channel {records[index, 0]} class {classes[index]} "
               f"float class {expected[index]} score {scores[index]} float score {score[index]:.6f} "
               f"score threshold distance {abs(score[index] - threshold):.6f} "
               f"node threshold distance {nearest[index]:.3f} (tree {tree} node {position} {kind})")
