@@ -85,11 +85,16 @@ include tools/tools.mk
 # Verilator models are built with coverage, and the second simulator's tests
 # and the scripts run beside them. The proofs and the planted faults run at
 # the same time at a lower priority, so they take the cores that the long
-# runs of coverage leave idle.
+# runs of coverage leave idle. Lint and elaboration start beside the three
+# branches, because the coverage build of the top-level testbench sets the
+# length of the run. A failure of either still fails make ci, once the
+# branches have ended. The job slots cover every target below at once, so
+# that no lint step waits for a branch to end.
 CI_NICE ?= 10
 
-ci: lint elab
-	$(MAKE) --no-print-directory -j3 --output-sync=target ci-coverage ci-formal ci-mutants
+ci:
+	$(MAKE) --no-print-directory -j8 --output-sync=target JOBS=$(TEST_JOBS) lint elab ci-coverage ci-formal \
+	  ci-mutants
 
 # Each branch gets a job server of its own. Sharing the three slots of the
 # make above, the proof engines held them for their whole run, and the model
