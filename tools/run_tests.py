@@ -249,9 +249,18 @@ PRIORITY_SIM2 = 3
 PRIORITY_SCRIPT = 4
 
 
-def is_long(test):
-    """A run given a length in microseconds or records is one of the long runs."""
-    return any(word.startswith(("+us=", "+records=")) for word in test["plusargs"])
+def is_long(test, first):
+    """A run named in --first, or given a length in microseconds or records, is
+    one of the long runs."""
+    return test["name"] in first or \
+        any(word.startswith(("+us=", "+records=")) for word in test["plusargs"])
+
+
+def start_order(test, first):
+    """Tests of --first in its order, then the other long runs, then the rest."""
+    if test["name"] in first:
+        return 0, first.index(test["name"])
+    return (1 if is_long(test, first) else 2), 0
 
 
 class Scheduler:
@@ -312,7 +321,10 @@ def main():
     parser.add_argument("--fail-patterns", default="TEST FAILED",
                         help="log texts that fail a test, separated by |")
     parser.add_argument("--only", default="", help="run only the tests of these names")
+    parser.add_argument("--first", default="",
+                        help="Verilator tests that start first once their model is built, in this order")
     options = parser.parse_args()
+    first = options.first.split()
 
     tests, errors = parse_list(options.list)
     if options.only:
@@ -337,10 +349,12 @@ def main():
             for name in waiting[test["name"]]:
                 dependents.setdefault(name, []).append(test)
 
+    # Models of the --first tests are built first
     scheduler = Scheduler(max(1, options.jobs))
-    for folder, model_tests in models.items():
+    for folder, model_tests in sorted(models.items(), key=lambda item: not any(
+            test["name"] in first for test in item[1])):
         scheduler.submit(PRIORITY_BUILD, ("build", folder),
-                         lambda first=model_tests[0]: build_model(first, options))
+                         lambda test=model_tests[0]: build_model(test, options))
     for test in tests:
         if test["simulator"] == "sim2":
             scheduler.submit(PRIORITY_SIM2, ("test", test), lambda t=test: run_test(t, options))
@@ -353,8 +367,8 @@ def main():
             options.built[folder] = reason
             status = "built" if reason is None else f"BUILD FAILED: {reason}"
             print(f"{'MODEL':<11} {Path(folder).name}: {status}", flush=True)
-            for test in models[folder]:
-                priority = PRIORITY_LONG if is_long(test) else PRIORITY_VERILATOR
+            for test in sorted(models[folder], key=lambda t: start_order(t, first)):
+                priority = PRIORITY_LONG if is_long(test, first) else PRIORITY_VERILATOR
                 scheduler.submit(priority, ("test", test), lambda t=test: run_test(t, options))
             continue
         options.results[item["name"]] = result[1]
