@@ -67,6 +67,12 @@ TEST_JOBS     = $(or $(JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
 TESTS        ?=
+# Longest runs of the top-level testbench, longest first, as measured in the
+# coverage build. They start as soon as their model is built, ahead of the
+# other runs given a length, so that none of them is left to end alone.
+TEST_FIRST   ?= gain_settling_verilator gain_tracking_verilator msr_sustained_verilator \
+                classification_0_verilator classification_1_verilator classification_2_verilator \
+                classification_3_verilator tof_sustained_verilator
 
 # Synthesis units and their cell targets (label:modules:share:target)
 SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
@@ -125,7 +131,7 @@ lint-syn: $(MACRO_STUBS)
 test:
 	mkdir -p $(BUILD)/test
 	$(PYTHON) $(TEST_RUNNER) --list $(TEST_LIST) --build $(BUILD)/test \
-	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --only="$(TESTS)" \
+	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --only="$(TESTS)" --first="$(TEST_FIRST)" \
 	  --verilator="$(VERILATOR) $(VERILATOR_TEST_FLAGS)" \
 	  --verilator-run="$(VERILATOR_RUN_FLAGS)" \
 	  --cc="$(CC)" --cflags="$(DPI_CFLAGS)" --sim2="$(SIM2) $(SIM2_FLAGS)" \
