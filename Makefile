@@ -46,8 +46,12 @@ SLANG_FLAGS          ?= -Werror --quiet
 # Tests build with assertions on and start from random register values. The
 # run-once C++ of a model (constructors, static and initial settling) is
 # compiled without optimization, because at -O2 the constructor of the
-# top-level testbench took most of its build.
-VERILATOR_OPT_FLAGS  ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+# top-level testbench took most of its build. The coverage build compiles the
+# rest at -O1, because that halves the compile of the top-level testbench and
+# lengthens its longest runs by at most an eighth. The coverage data of a
+# run is the same at either level.
+TEST_OPT_FAST        ?= $(if $(filter 1,$(COVERAGE)),-O1,-O2)
+VERILATOR_OPT_FLAGS  ?= -MAKEFLAGS OPT_FAST=$(TEST_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
                         --build-jobs $(shell nproc) $(VERILATOR_OPT_FLAGS) rtl/cm_waivers.vlt
 VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
