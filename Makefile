@@ -58,9 +58,11 @@ VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
 # Coverage points are registered in functions of at most 1,000 statements,
 # because one function for the whole top level took the C++ compiler over
-# half an hour
+# half an hour. The C++ of a coverage build is compiled in 16 files, not one
+# a build job, because the largest of eight took most of the compile alone.
 ifeq ($(COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 dv/tb/cm_tb_cover.vlt
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 --output-groups 16 \
+                        dv/tb/cm_tb_cover.vlt
 endif
 DPI_CFLAGS           ?= -O2
 TEST_FAIL_PATTERNS   ?= TEST FAILED|%Error|Assertion failed
