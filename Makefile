@@ -48,8 +48,8 @@ SLANG_FLAGS          ?= -Werror --quiet
 # compiled without optimization, because at -O2 the constructor of the
 # top-level testbench took most of its build. The coverage build compiles the
 # rest at -O1, because that halves the compile of the top-level testbench and
-# lengthens its longest runs by at most an eighth. The coverage data of a
-# run is the same at either level.
+# lengthens its runs by up to an eighth. The coverage data of a run is the
+# same at either level.
 TEST_OPT_FAST        ?= $(if $(filter 1,$(COVERAGE)),-O1,-O2)
 VERILATOR_OPT_FLAGS  ?= -MAKEFLAGS OPT_FAST=$(TEST_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
@@ -58,8 +58,9 @@ VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
 # Coverage points are registered in functions of at most 1,000 statements,
 # because one function for the whole top level took the C++ compiler over
-# half an hour. The C++ of a coverage build is compiled in 16 files, not one
-# a build job, because the largest of eight took most of the compile alone.
+# half an hour. The C++ of a coverage build is grouped into 16 files rather
+# than one a build job, because with eight the largest took most of the
+# compile alone.
 ifeq ($(COVERAGE),1)
 VERILATOR_TEST_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 --output-groups 16 \
                         dv/tb/cm_tb_cover.vlt
@@ -75,7 +76,7 @@ BUILD_TIMEOUT ?= 1800
 TESTS        ?=
 # Longest runs of the top-level testbench, longest first, as measured in the
 # coverage build. They start as soon as their model is built, ahead of the
-# other runs given a length, so that none of them is left to end alone.
+# other runs given a length, so that none of them starts late and ends alone.
 TEST_FIRST   ?= gain_settling_verilator gain_tracking_verilator msr_sustained_verilator \
                 classification_0_verilator classification_1_verilator classification_2_verilator \
                 classification_3_verilator tof_sustained_verilator
