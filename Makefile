@@ -79,7 +79,8 @@ TESTS        ?=
 # other runs given a length, so that none of them starts late and ends alone.
 TEST_FIRST   ?= gain_settling_verilator gain_tracking_verilator msr_sustained_verilator \
                 classification_0_verilator classification_1_verilator classification_2_verilator \
-                classification_3_verilator tof_sustained_verilator
+                classification_3_verilator tof_sustained_verilator tof_random_verilator \
+                bank_swap_sustained_verilator multiclass_sustained_verilator histogram_edges_verilator
 
 # Synthesis units and their cell targets (label:modules:share:target)
 SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
