@@ -46,17 +46,24 @@ SLANG_FLAGS          ?= -Werror --quiet
 # Tests build with assertions on and start from random register values. The
 # run-once C++ of a model (constructors, static and initial settling) is
 # compiled without optimization, because at -O2 the constructor of the
-# top-level testbench took most of its build.
-VERILATOR_OPT_FLAGS  ?= -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+# top-level testbench took most of its build. The coverage build compiles the
+# rest at -O1, because that halves the compile of the top-level testbench and
+# lengthens its runs by up to an eighth. The coverage data of a run is the
+# same at either level.
+TEST_OPT_FAST        ?= $(if $(filter 1,$(COVERAGE)),-O1,-O2)
+VERILATOR_OPT_FLAGS  ?= -MAKEFLAGS OPT_FAST=$(TEST_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
                         --build-jobs $(shell nproc) $(VERILATOR_OPT_FLAGS) rtl/cm_waivers.vlt
 VERILATOR_RUN_FLAGS  ?= +verilator+rand+reset+2
 COVERAGE             ?= 0
 # Coverage points are registered in functions of at most 1,000 statements,
 # because one function for the whole top level took the C++ compiler over
-# half an hour
+# half an hour. The C++ of a coverage build is grouped into 16 files rather
+# than one a build job, because with eight the largest took most of the
+# compile alone.
 ifeq ($(COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 dv/tb/cm_tb_cover.vlt
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 --output-groups 16 \
+                        dv/tb/cm_tb_cover.vlt
 endif
 DPI_CFLAGS           ?= -O2
 TEST_FAIL_PATTERNS   ?= TEST FAILED|%Error|Assertion failed
@@ -67,6 +74,13 @@ TEST_JOBS     = $(or $(JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
 TESTS        ?=
+# Longest runs of the top-level testbench, longest first, as measured in the
+# coverage build. They start as soon as their model is built, ahead of the
+# other runs given a length, so that none of them starts late and ends alone.
+TEST_FIRST   ?= gain_settling_verilator gain_tracking_verilator msr_sustained_verilator \
+                classification_0_verilator classification_1_verilator classification_2_verilator \
+                classification_3_verilator tof_sustained_verilator tof_random_verilator \
+                bank_swap_sustained_verilator multiclass_sustained_verilator histogram_edges_verilator
 
 # Synthesis units and their cell targets (label:modules:share:target)
 SYNTH_KEEP   ?= cm_front cm_wbuf cm_feat cm_tree cm_adc cm_time cm_arb cm_rel cm_fab \
@@ -85,11 +99,16 @@ include tools/tools.mk
 # Verilator models are built with coverage, and the second simulator's tests
 # and the scripts run beside them. The proofs and the planted faults run at
 # the same time at a lower priority, so they take the cores that the long
-# runs of coverage leave idle.
+# runs of coverage leave idle. Lint and elaboration start beside the three
+# branches, because the coverage build of the top-level testbench sets the
+# length of the run. A failure of either still fails make ci, once the
+# branches have ended. The job slots cover every target below at once, so
+# that no lint step waits for a branch to end.
 CI_NICE ?= 10
 
-ci: lint elab
-	$(MAKE) --no-print-directory -j3 --output-sync=target ci-coverage ci-formal ci-mutants
+ci:
+	$(MAKE) --no-print-directory -j8 --output-sync=target JOBS=$(TEST_JOBS) lint elab ci-coverage ci-formal \
+	  ci-mutants
 
 # Each branch gets a job server of its own. Sharing the three slots of the
 # make above, the proof engines held them for their whole run, and the model
@@ -120,7 +139,7 @@ lint-syn: $(MACRO_STUBS)
 test:
 	mkdir -p $(BUILD)/test
 	$(PYTHON) $(TEST_RUNNER) --list $(TEST_LIST) --build $(BUILD)/test \
-	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --only="$(TESTS)" \
+	  --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --only="$(TESTS)" --first="$(TEST_FIRST)" \
 	  --verilator="$(VERILATOR) $(VERILATOR_TEST_FLAGS)" \
 	  --verilator-run="$(VERILATOR_RUN_FLAGS)" \
 	  --cc="$(CC)" --cflags="$(DPI_CFLAGS)" --sim2="$(SIM2) $(SIM2_FLAGS)" \

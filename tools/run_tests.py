@@ -143,13 +143,24 @@ def sim2_steps(test, folder, options):
         "--seed", seed] + extra + test["plusargs"] + [f"+outdir={folder}"]]
 
 
+def earlier_tests(test):
+    """Tests named in the TOP column of a script line, none for -."""
+    return [] if test["top"] == "-" else test["top"].split(",")
+
+
 def script_steps(test, folder, options):
-    """A Python check: TOP names the earlier test whose files it reads (- for none),
-    FILELIST the script."""
-    after = str(Path(options.build) / test["top"])
-    return [[sys.executable, test["filelist"]] +
-            [word.replace("{after}", after).replace("{outdir}", str(folder))
-             for word in test["plusargs"]]]
+    """A Python check: TOP names the earlier tests whose files it reads (- for none),
+    FILELIST the script. An argument holding {after} is given once for each
+    earlier test, in the order of TOP."""
+    afters = [str(Path(options.build) / name) for name in earlier_tests(test)]
+    words = []
+    for word in test["plusargs"]:
+        word = word.replace("{outdir}", str(folder))
+        if "{after}" in word:
+            words += [word.replace("{after}", after) for after in afters]
+        else:
+            words.append(word)
+    return [[sys.executable, test["filelist"]] + words]
 
 
 def run_test(test, options):
@@ -170,10 +181,12 @@ def run_test(test, options):
             build_reason = options.built.get(str(verilator_build_folder(test, options)))
             if build_reason:
                 steps, reason = [], f"build: {build_reason}"
-        if test["simulator"] == "script" and test["top"] != "-" and \
-                options.results.get(test["top"], "missing"):
-            steps = []
-            reason = f"earlier test {test['top']}: {options.results.get(test['top'], 'not run')}"
+        if test["simulator"] == "script":
+            for name in earlier_tests(test):
+                if options.results.get(name, "missing"):
+                    steps = []
+                    reason = f"earlier test {name}: {options.results.get(name, 'not run')}"
+                    break
         for command in steps:
             code = run_step(command, log, deadline, os.getcwd())
             if code is None:
@@ -236,9 +249,18 @@ PRIORITY_SIM2 = 3
 PRIORITY_SCRIPT = 4
 
 
-def is_long(test):
-    """A run given a length in microseconds or records is one of the long runs."""
-    return any(word.startswith(("+us=", "+records=")) for word in test["plusargs"])
+def is_long(test, first):
+    """A run named in --first, or given a length in microseconds or records, is
+    one of the long runs."""
+    return test["name"] in first or \
+        any(word.startswith(("+us=", "+records=")) for word in test["plusargs"])
+
+
+def start_order(test, first):
+    """Tests of --first in its order, then the other long runs, then the rest."""
+    if test["name"] in first:
+        return 0, first.index(test["name"])
+    return (1 if is_long(test, first) else 2), 0
 
 
 class Scheduler:
@@ -299,7 +321,10 @@ def main():
     parser.add_argument("--fail-patterns", default="TEST FAILED",
                         help="log texts that fail a test, separated by |")
     parser.add_argument("--only", default="", help="run only the tests of these names")
+    parser.add_argument("--first", default="",
+                        help="Verilator tests that start first once their model is built, in this order")
     options = parser.parse_args()
+    first = options.first.split()
 
     tests, errors = parse_list(options.list)
     if options.only:
@@ -316,19 +341,24 @@ def main():
     for test in tests:
         if test["simulator"] == "verilator":
             models.setdefault(str(verilator_build_folder(test, options)), []).append(test)
-    waiting = {}
+    # A script waits for every earlier test that it names
+    waiting, dependents = {}, {}
     for test in tests:
-        if test["simulator"] == "script" and test["top"] != "-":
-            waiting.setdefault(test["top"], []).append(test)
+        if test["simulator"] == "script" and earlier_tests(test):
+            waiting[test["name"]] = set(earlier_tests(test))
+            for name in waiting[test["name"]]:
+                dependents.setdefault(name, []).append(test)
 
+    # Models of the --first tests are built first
     scheduler = Scheduler(max(1, options.jobs))
-    for folder, model_tests in models.items():
+    for folder, model_tests in sorted(models.items(), key=lambda item: not any(
+            test["name"] in first for test in item[1])):
         scheduler.submit(PRIORITY_BUILD, ("build", folder),
-                         lambda first=model_tests[0]: build_model(first, options))
+                         lambda test=model_tests[0]: build_model(test, options))
     for test in tests:
         if test["simulator"] == "sim2":
             scheduler.submit(PRIORITY_SIM2, ("test", test), lambda t=test: run_test(t, options))
-        elif test["simulator"] == "script" and test["top"] == "-":
+        elif test["simulator"] == "script" and not earlier_tests(test):
             scheduler.submit(PRIORITY_SCRIPT, ("test", test), lambda t=test: run_test(t, options))
 
     for (kind, item), result in scheduler.results():
@@ -337,18 +367,23 @@ def main():
             options.built[folder] = reason
             status = "built" if reason is None else f"BUILD FAILED: {reason}"
             print(f"{'MODEL':<11} {Path(folder).name}: {status}", flush=True)
-            for test in models[folder]:
-                priority = PRIORITY_LONG if is_long(test) else PRIORITY_VERILATOR
+            for test in sorted(models[folder], key=lambda t: start_order(t, first)):
+                priority = PRIORITY_LONG if is_long(test, first) else PRIORITY_VERILATOR
                 scheduler.submit(priority, ("test", test), lambda t=test: run_test(t, options))
             continue
         options.results[item["name"]] = result[1]
         report(result, counts)
-        for script in waiting.pop(item["name"], []):
-            scheduler.submit(PRIORITY_SCRIPT, ("test", script),
-                             lambda t=script: run_test(t, options))
-    for scripts in waiting.values():
-        for script in scripts:
-            report(run_test(script, options), counts)
+        for script in dependents.pop(item["name"], []):
+            waiting[script["name"]].discard(item["name"])
+            if not waiting[script["name"]]:
+                del waiting[script["name"]]
+                scheduler.submit(PRIORITY_SCRIPT, ("test", script),
+                                 lambda t=script: run_test(t, options))
+
+    # Scripts whose earlier tests were not all run fail here
+    for test in tests:
+        if test["name"] in waiting:
+            report(run_test(test, options), counts)
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     print(f"{counts['known']} known issues ({counts['known_passing']} of them passing)")
     return 1 if counts["failed"] else 0
