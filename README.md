@@ -170,7 +170,7 @@ the README of tools/.
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, one module per file, file lists cm_sim.f and cm_syn.f, RAM wrappers for simulation (rtl/sim) and ASAP7 (rtl/asap7) |
-| dv/tb, dv/unit | top-level testbench of cm_top, unit testbenches of the pair datapath, cm_tree, cm_msr, cm_tof, cm_gain and the FIFO |
+| dv/tb, dv/unit | top-level testbench of cm_top, unit testbenches of the pair datapath, cm_tree, cm_rel, cm_msr, cm_tof, cm_gain and the FIFO |
 | dv/model, dv/gen | C reference model (DPI-C) and C pulse generator |
 | dv/scripts | model training and quantization, random trees, exact-fraction ratio check, float agreement, coverage report |
 | dv/checkers, dv/formal, dv/mutants | bound assertion checkers, four-channel proofs, planted faults |
@@ -201,6 +201,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Routed netlists against their RTL | equivalent | thirteen of thirteen equivalent, cm_gain and cm_regs on their layouts of this tree | `make equiv` of the same blocks |
 | Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers and gate_gain_reset pass on this tree from unknown register values, 10 of 10, about 6 minutes with synthesis | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
+| Late rule of the release stage alone (cm_rel with cm_regs beside it): leads of 2, 3, 4, 4,094, 4,095 and 4,096 edges with the queue empty, holding seven and holding eight entries, sixteen channels at one edge, around the wrap of the release counter, at L of 49, 1,024 and 4,095 | every lead of 3 to 4,095 strobed at t_r for one edge on its class with its fine field, every other lead dropped, counted in LATE_COUNT and raising its cause, with nothing else changed | 10 of 10 pass (five tests in both simulators), 41,956 decisions in Verilator, 3,325 strobed and 38,631 late, LATE_COUNT equal to the late count at every read; leads 3 and 4 behind a queued decision and in-range leads onto a full queue are not driven, because the specification rules them out | `make test`, rel_unit_* |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
 | L_min at T = 32, LONG = 64, PRE = 8 | | 789, and 788 refused | `make test`, all_channels_lmin |
@@ -401,11 +402,6 @@ corruption or hang.
 - register_header runs in the second simulator only. Verilator builds each
   of its steps as one C++ function of some 30,000 lines, and with it the
   top-level model build took 1,577 s of the 1,800 s allowed in make ci.
-- A decision whose release lies exactly R (3) or 4,095 edges after the edge
-  at which the release stage takes it is at the late boundary of the
-  Interface Specification, section 9.2, which gives that edge t_d by formula
-  only. No test reaches either lead, because L >= L_min keeps every decision
-  well inside, so whether the boundary falls one edge early is untested.
 - One channel's decisions never reached the gain unit on adjacent edges at
   the top level. Across a swap from 64 trees to one they would need an engine
   wait of 961 edges, and with every channel held together the wait was 960,
