@@ -211,6 +211,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 50,433, no miss | `make test`, classification and float_classification |
 | Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
 | Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,475 captures and 2,478 records matched, no drop | `make test`, training_capture_verilator |
+| Fate of every capture request against the reference model (written, queue full, dropped at the head, ring space, ring stopped, ring disabled) and the ring space rule from both sides | every written entry allowed to be written, every missing one an allowed drop, FAB_DROP_WAVE and RING_DROPS within the sums of the allowed drops, no unread word overwritten and no space drop while the ring held room for the entry | all 15 capture and ring tests pass in both simulators; drops judged to one reason in Verilator: 8 queue full, 16 at the head, 54 ring space, 7 ring stopped, 7 ring disabled | `make test`, capture_*, wave_ring_*, training_capture |
 | Captures served in a sixteen-channel coincidence at T = 64, LONG = 255, PRE = 16, N = 256, AXI port ready | at least 11 of 16 (Interface Specification, section 11.3) | 14 in each of 3 rounds, 2 dropped and counted | `make test`, capture_capacity |
 | Capture wait with the AXI port always ready, record to the start of its read | W_cap = 1,412 (Interface Specification, section 11.3) | at most 1,119 from record to the first beat of its entry, which follows the start of the read | `make test`, capture_drain_budget |
 | Histogram read over APB against the model, back-to-back hits on one bin | equal | equal | `make test`, histogram, histogram_edges, hist_clear_race |
@@ -315,9 +316,15 @@ corruption or hang.
 - The quantization of the trained model moved no decision of the 50,435
   classification events, so the float agreement shows no margin yet. A more
   coarsely quantized copy was seen to fail the check.
-- The waveform checks take drop reasons from totals (FAB_DROP_WAVE is not
-  modelled per request), and the ring space rule is checked from one side
-  only (no unread word is overwritten).
+- A capture request behind an entry that the waveform ring dropped, or behind
+  the entries of a stopped or disabled ring, can be either a fabric drop or a
+  ring drop, because the Interface Specification does not bound how long a
+  dropped entry stays in the staging buffer. Such requests are judged against
+  both reasons and the drop counters within that band (20 of 74 drops in
+  wave_ring_full, 7 of 10 in each stopped run of wave_ring_error, 8 and 5 of
+  10 in wave_ring_disable). The space check takes a RING_RPTR write to act
+  within 16 edges and a head drop to follow sample g + 982 within 4 edges,
+  margins that the specification does not state.
 - Timing between blocks is budgeted by the 375 ps port delays of the block
   layouts and not timed, and cm_top is not laid out whole. Gate-level tests
   run without timing annotation.
