@@ -225,6 +225,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Tree engine with n_b of 1 to 4 on both banks, unequal T_b, T_b below n_b, T_b = 1 back to back, every class map, forced ties, m at the threshold and one below, every leaf and base score at +2^15 - 1 or -2^15 at T = 64 | every decision, model class and margin equal to the model's | equal (14,760 decisions in tree_multiclass_random, 3,456 in tree_multiclass_ties, 3,840 in tree_multiclass_extreme, the margin limits of each n_b reached) | `make test`, tree_multiclass_random, _ties, _extreme |
 | Class registers, refusals and reads while running | every refusal of the Interface Specification, section 17.6, with CFG_ERROR and the state unchanged; reset values; reads of a standby bank's class registers while running | 36 writes accepted and 56 refused as specified, every register read back as the model | `make test`, multiclass_registers |
 | Disarm at the swap edge with pulses running, banks of different n_b | outcomes of the Interface Specification, section 17.5 | a disarm completing at e_s - 3 and e_s - 2 cancels, at e_s - 1, e_s and e_s + 1 swaps, every record of the bank and model class the rule gives | `make test`, multiclass_disarm_race |
+| Model page, ARM = 1 and SWAP_LO writes whose transfers meet a change of state, set up at each edge from -5 to +1 around e_s + 3 and the end of a drain, and at 19 offsets around the edge at which IDLE sets | the outcome of the Interface Specification, section 17.6, for a transfer wholly on one side, either outcome for one that meets the change, with the model following the block | every write wholly on one side had its side's outcome and CFG_ERROR; of the writes meeting a change, accepted and refused: ARM at the swap edge 1 and 2, SWAP_LO 2 and 1, the new bank's page 0 and 3, the old bank's page at the end of the drain 4 and 2, ARM there 2 and 1, the active bank's page at the IDLE edge 6 and 4, ARM in a drain ended by IDLE 5 and 5; every read-back equal to the model's | `make test`, multiclass_disarm_race |
 | Histogram bin across saturation, preset to 2^24 - 4 in the RAM model and the reference model | reads 2^24 - 1 and stays there, every other bin equal to the model's, zero after a clear | 12 hits on the bin after the preset, 9 of them on a full bin and 3 pairs back to back, read 2^24 - 1 after each burst, the window equal to the model's, and every bin 0 after the clear | `make test`, hist_saturation |
 | Analyzer results against the reference model at 16 x 1 Mcps Poisson with correlated bursts, trained model at T = 32, P = 0, G = 32, D = 2,048, neutron strobes | every bin and total equal to the model's after each run | two correlated runs of 320,000 edges and a Poisson-only run of 320,000, all 133 results of each equal to the model's and to the testbench's own count from the strobes; 16,900 records matched; engine utilization 55.08% | `make test`, msr_sustained |
 | Reals per trigger (RA_SUM - A_SUM) / S, correlated against Poisson only, same settings | at least five standard deviations above | correlated S 5,636, RA_SUM 2,428, A_SUM 1,533, 0.1588 per trigger; Poisson only S 1,984, RA_SUM 330, A_SUM 417, -0.0439; excess 0.2027, 11.4 sigma, each sigma sqrt(RA_SUM + A_SUM) / S | `make test`, msr_sustained (Verilator) |
@@ -238,7 +239,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Time-of-flight edges: same-edge pairs, every window end and bin edge at w = 0 and 7, T0 of both signs, the exactly-once bound (E = 777 units, pairs at T = +-776), class masks, a disabled slot, ENABLE's edges, pairing across two runs with L changed, a sync load and a bank swap in mid-run | every bin equal to the model's | equal in both simulators, and the pair across the two runs (972 edges apart) not counted | `make test`, tof_edges |
 | Fine fields taken with the strobes, T = 1, L = 159, all sixteen channels releasing on the same edges | every field equal to the model's | 1,152 fields compared, 490 of them back to back on one channel with a different field, 72 edges with sixteen strobes, and the bins equal to the model's | `make test`, tof_release_burst |
 | Time-of-flight registers | every refusal of the Interface Specification, section 19.5, with PSLVERR, CFG_ERROR and the state read back unchanged, at each edge of the drain and the sweep; reset values; reads while pairing within the bounds of section 19.4 | 222 writes refused and 449 accepted as the model says, 14 meeting a change of state and either way as allowed, 290 bin reads while pairing, every state seen in TOF_STATUS | `make test`, tof_registers |
-| Time-of-flight bins across saturation, preset near 2^32 in the RAM model and the reference model | 2^32 - 1 held, SATURATED set within 8 edges, zero after a clear | bins read 0xFFFFFFFF, SATURATED clear at exactly 2^32 - 1 and set 8 edges after the passing pair, every bin 0 after the clear | `make test`, tof_saturation |
+| Time-of-flight bins across saturation, preset near 2^32 in the RAM model and the reference model | 2^32 - 1 held, SATURATED set within 8 edges, zero after a clear | bins read 0xFFFFFFFF, SATURATED clear at exactly 2^32 - 1 and set 8 edges after the passing pair, TOF_STATUS read within the lag judged with it, every bin 0 after the clear | `make test`, tof_saturation |
 | Time of flight after a reset under traffic, from a random start state | every bin equal to the model's, ENABLE refused in the reset sweep | equal in both simulators | `make test`, tof_reset |
 | cm_tof unit against the model: every density up to sixteen channels on one edge, windows at both reach limits and every width, pairs at the exactly-once bound just inside and one unit beyond, events at and around the drop age (2,110 to 2,114 edges), at 4,096 and past 8,192 edges, commands and writes at each edge of the drain and the sweeps, run starts, saturation, resets in every state, reads while pairs update the same bins | every status edge and every bin equal to the model's | 20 of 20 pass (ten tests in both simulators); reads answered within 6 edges at the block's highest strobe rate | `make test`, tof_unit_* |
 | Time of flight with random slots and traffic: slots rewritten between eight pairing periods (channels, class masks, T0 over the reach, w of 0 to 7, enables), flight pairs on a random pairing of the channels at random flight times beside Poisson pulses, ENABLE on and off under traffic, clears, run restarts with a new L and sync loads | every bin equal to the model's and to the testbench's own pairing after each period, every fine field equal to 16 o + q of its ring record, the mean of T less the generator's flight time within 4 units for each phase relation of the two channels | seed 87: 0 bins different in 8 periods, 1,310 of 1,310 fine fields equal to their records, 356 flight pairs at +0.29, +0.19 and +0.32 units, none beyond 32 units | `make test`, tof_random (Verilator; the second simulator runs three periods of 12,000 edges, 86 pairs at +0.19, -0.68 and +0.52 units) |
@@ -395,12 +396,10 @@ corruption or hang.
   top-level test.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
-- The reference model judges a write of the analyzer or the time of flight,
-  and a status read, over every edge of its transfer, so a transfer that
-  meets a change of state may go either way. Bank page and ARM writes are
-  still judged at their completion edge only, and tof_registers asks for a
-  TOF_STATUS value that some edge of the transfer shows exactly, with no
-  allowance for the 8-edge lag of SATURATED.
+- Idle-only writes other than the model page (LATENCY, TREE_MAX, channel and
+  gain settings) are judged at their completion edge when they meet the edge
+  at which STATUS.IDLE is set, and the Interface Specification gives no
+  order-free rule for them.
 - The RTL files are split at about 600 lines of logic, but several
   testbench and model files are not (among them dv/unit/tof/tb_cm_tof.sv,
   dv/model/cm_model.c, dv/tb/cm_tb_test_tof.svh and
