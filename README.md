@@ -400,11 +400,6 @@ corruption or hang.
   gain settings) are judged at their completion edge when they meet the edge
   at which STATUS.IDLE is set, and the Interface Specification gives no
   order-free rule for them.
-- The RTL files are split at about 600 lines of logic, but several
-  testbench and model files are not (among them dv/unit/tof/tb_cm_tof.sv,
-  dv/model/cm_model.c, dv/tb/cm_tb_test_tof.svh and
-  dv/tb/cm_tb_test_header.svh, each over 2,000 lines, and
-  dv/unit/gain/tb_cm_gain.sv of some 1,500 lines).
 - register_header runs in the second simulator only. Verilator builds each
   of its steps as one C++ function of some 30,000 lines, and with it the
   top-level model build took 1,577 s of the 1,800 s allowed in make ci.
