@@ -8,12 +8,14 @@ module tb_cm_rel;
 
   localparam int unsigned NUM_CHAN = NUM_CHANNELS;
   localparam int CHANNELS = int'(NUM_CHAN);
-  localparam int TURN = 1 << STAMP_W;
+  // The late rule's figures are typed in from the specification, not taken
+  // from the package, so that a wrong constant of the design fails the test
+  localparam int TURN = 8192;
   localparam longint TURN_EDGES = longint'(TURN);
   localparam longint HALF_TURN = TURN_EDGES / 2;
-  localparam int SETUP = int'(RELEASE_SETUP);
+  localparam int SETUP = 3;
   localparam int LEAD_LIMIT = 4095;
-  localparam int DEPTH = int'(REL_QUEUE_DEPTH);
+  localparam int DEPTH = 8;
   localparam int FINE_TURN = 1 << FINE_W;
   localparam int LATENCY_DEFAULT = 1024;
   localparam int LATENCY_LOWEST = 49;
@@ -197,6 +199,15 @@ module tb_cm_rel;
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  // Package against the specification
+  initial begin
+    if ((1 << STAMP_W) != TURN || int'(RELEASE_SETUP) != SETUP || int'(REL_QUEUE_DEPTH) != DEPTH) begin
+      $display("TEST FAILED: release counter of %0d, R of %0d or queue of %0d entries in the package",
+               1 << STAMP_W, RELEASE_SETUP, REL_QUEUE_DEPTH);
+      $finish;
+    end
   end
 
   // Release counter and timestamp, as cm_time counts them from reset
