@@ -161,18 +161,21 @@ SBY          ?= sby
 FORMAL_TASKS ?= release_t3 msr arb rel_fine_cover cover_release msr_wide rel_fine_deep release_t2 rel_fine \
                 gain cover_queue swap cover_arb release_t1 msr_mid msr_p0 msr_far gain_cover
 # Wall-clock budget of one task. In make ci the proofs run at a lower priority
-# beside coverage, where release_t3 and msr_wide, which close in under 600 s
-# alone, went past 900 s.
-FORMAL_TIMEOUT ?= 1500
+# beside coverage, where release_t3, which closes in under 600 s alone, took
+# 844 s, 1,394 s and once more than 1,500 s.
+FORMAL_TIMEOUT ?= 2400
 FORMAL_JOBS  ?= $(TEST_JOBS)
 # Tasks that are run but known not to close, each listed among the known
-# issues of the README
+# issues of the README, with a budget of their own that bounds the length of
+# make ci
 FORMAL_KNOWN ?= msr
+FORMAL_KNOWN_TIMEOUT ?= 1500
 
 formal:
 	mkdir -p $(BUILD)/formal
 	$(PYTHON) dv/formal/run_tasks.py --sby $(SBY) --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
-	  --timeout $(FORMAL_TIMEOUT) --known "$(FORMAL_KNOWN)" $(FORMAL_TASKS)
+	  --timeout $(FORMAL_TIMEOUT) --known "$(FORMAL_KNOWN)" --known-timeout $(FORMAL_KNOWN_TIMEOUT) \
+	  $(FORMAL_TASKS)
 
 # Planted faults, each on a copy of the tree, against the tests of their table.
 # MUTANTS picks some rows by id, for example MUTANTS="M58 M59".

@@ -9,7 +9,8 @@ exactly the covers listed in UNREACHED unreached and no other, because those
 are proved unreachable by ap_wait_tight in the arb task. A time-out, an error
 or an unparsed log fails. A task named with --known is a known issue: it runs
 and is judged the same way, and a task that does not pass is reported as
-KNOWN, not proved, without failing the run.
+KNOWN, not proved, without failing the run. A known task gets its own,
+shorter budget (--known-timeout), because it is expected to run to it.
 """
 
 import argparse
@@ -32,13 +33,14 @@ UNREACHED = {
 def run(task, options):
     folder = Path(options.build) / task
     log_path = Path(options.build) / f"{task}.log"
+    budget = options.known_timeout if task in options.known.split() else options.timeout
     start = time.monotonic()
     with open(log_path, "w") as log:
         try:
             subprocess.run([options.sby, "-f", options.file, "-d", str(folder), task],
-                           stdout=log, stderr=subprocess.STDOUT, timeout=options.timeout)
+                           stdout=log, stderr=subprocess.STDOUT, timeout=budget)
         except subprocess.TimeoutExpired:
-            return task, False, f"time-out after {options.timeout} s", time.monotonic() - start
+            return task, False, f"time-out after {budget} s", time.monotonic() - start
     seconds = time.monotonic() - start
     text = log_path.read_text(errors="replace")
     done = re.search(r"DONE \((\w+), rc=\d+\)", text)
@@ -64,6 +66,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--known", default="", help="tasks that are known not to close")
+    parser.add_argument("--known-timeout", type=int, default=900)
     parser.add_argument("tasks", nargs="+")
     options = parser.parse_args()
     Path(options.build).mkdir(parents=True, exist_ok=True)
