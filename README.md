@@ -315,9 +315,9 @@ corruption or hang.
   the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
   are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
   1,024 samples.
-- The quantization of the trained model moved no decision of the 50,435
-  classification events, so the float agreement shows no margin yet. A more
-  coarsely quantized copy was seen to fail the check.
+- The quantization of the trained model moved no decision of the 51,961
+  events of the four classification shards, so the float agreement shows no
+  margin yet. A more coarsely quantized copy was seen to fail the check.
 - A capture request behind an entry that the waveform ring dropped, or behind
   the entries of a stopped or disabled ring, can be either a fabric drop or a
   ring drop, because the Interface Specification does not bound how long a
