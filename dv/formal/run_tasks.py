@@ -8,9 +8,11 @@ A task passes when SymbiYosys reports PASS. The cover_arb task must end with
 exactly the covers listed in UNREACHED unreached and no other, because those
 are proved unreachable by ap_wait_tight in the arb task. A time-out, an error
 or an unparsed log fails. A task named with --known is a known issue: it runs
-and is judged the same way, and a task that does not pass is reported as
-KNOWN, not proved, without failing the run. A known task gets its own,
-shorter budget (--known-timeout), because it is expected to run to it.
+and is judged the same way, and a task that ends undecided (a time-out, or
+UNKNOWN or TIMEOUT from SymbiYosys) is reported as KNOWN, not proved, without
+failing the run. A known task that ends FAIL, ERROR or with an unparsed log
+fails the run like any other. A known task gets its own, shorter budget
+(--known-timeout), because it is expected to run to it.
 """
 
 import argparse
@@ -20,6 +22,9 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+
+# SymbiYosys results that decide nothing
+UNDECIDED = {"UNKNOWN", "TIMEOUT"}
 
 UNREACHED = {
     "cover_arb": {
@@ -40,22 +45,28 @@ def run(task, options):
             subprocess.run([options.sby, "-f", options.file, "-d", str(folder), task],
                            stdout=log, stderr=subprocess.STDOUT, timeout=budget)
         except subprocess.TimeoutExpired:
-            return task, False, f"time-out after {budget} s", time.monotonic() - start
+            return task, "undecided", f"time-out after {budget} s", time.monotonic() - start
     seconds = time.monotonic() - start
     text = log_path.read_text(errors="replace")
     done = re.search(r"DONE \((\w+), rc=\d+\)", text)
     if done is None:
-        return task, False, "no DONE line in the log", seconds
+        return task, "fail", "no DONE line in the log", seconds
     status = done.group(1)
     unreached = set(re.findall(r"Unreached cover statement at \S+: (\S+)", text))
     expected = UNREACHED.get(task, set())
     if expected:
         if status == "FAIL" and unreached == expected:
-            return task, True, f"{len(expected)} covers unreached as proved", seconds
-        return task, False, f"{status}, unreached {sorted(unreached)}", seconds
+            return task, "pass", f"{len(expected)} covers unreached as proved", seconds
+        return task, "fail", f"{status}, unreached {sorted(unreached)}", seconds
     summary = re.findall(r"summary: (.*)", text)
     detail = summary[-1] if summary else ""
-    return task, status == "PASS", f"{status} {detail}", seconds
+    if status == "PASS":
+        outcome = "pass"
+    elif status in UNDECIDED:
+        outcome = "undecided"
+    else:
+        outcome = "fail"
+    return task, outcome, f"{status} {detail}", seconds
 
 
 def main():
@@ -78,12 +89,12 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = [pool.submit(run, task, options) for task in options.tasks]
         for future in as_completed(futures):
-            task, passed, detail, seconds = future.result()
-            if passed:
+            task, outcome, detail, seconds = future.result()
+            if outcome == "pass":
                 verdict = "PASS"
                 if task in known:
                     detail += " (a known issue that now passes)"
-            elif task in known:
+            elif outcome == "undecided" and task in known:
                 verdict = "KNOWN"
                 unproved += 1
                 detail = f"not proved, known issue: {detail}"
