@@ -237,8 +237,10 @@ sample's port edge plus 2.
 
 Overruns and underruns are counted per channel (CH_OVERRUNS, CH_UNDERRUNS)
 only while CTRL.RUN is set and the channel is enabled, and an underrun is
-counted only after the channel's first sample of the run. Each raises its
-interrupt cause.
+counted only after the channel's first sample of the run. Events at edges
+from x + 2 on after a CTRL.RUN = 1 write that completes at edge x are counted,
+and events from y + 2 on after a RUN = 0 write that completes at edge y are
+not. Each counted event raises its interrupt cause.
 
 4.3 Saturation
 --------------
@@ -430,6 +432,9 @@ synchronizer. When sync_i is sampled high at edge e after being sampled low at
 edge e - 1, then TS(e + 4) = SYNC_VALUE (the value of SYNC_HI and SYNC_LO at
 edge e), and counting continues from there. A sync load never moves a release
 (section 10). For sync_i driven asynchronously, e is uncertain by one edge.
+sync_i must stay high, and low, for at least two cycles each. A sync_i that is
+high at the end of reset counts as sampled high at edge 0 after a low, so
+TS(4) = SYNC_VALUE.
 
 7.2 Constant-fraction time
 --------------------------
@@ -580,7 +585,7 @@ channel's. A held pulse can issue at any edge t >= t_h + 1 at which the
 engine is free, that is no earlier pulse issues a tree at t. At every free
 edge the engine starts the eligible pulse that comes first in round-robin
 order after the channel of the last started pulse (channel 0 first after
-reset). This model decides the order of all records.
+reset, and from one run to the next the order continues where it stopped). This model decides the order of all records.
 
 9.2 Latency parts
 -----------------
@@ -667,7 +672,9 @@ Each decision record is routed by its channel's CH_SINKS table. Bit
 the event ring, sink 1 the waveform ring and sink 2 the histogram. Each sink
 has its own queue, so that one full sink never holds back another, and the
 engine is never stalled. A record of a bank other than HIST_CTRL.BANK is not
-offered to the histogram sink (section 17.7).
+offered to the histogram sink (section 17.7). A record reaches the fabric at
+edge t_d + 1 (section 9.2), and it is routed, and its capture length taken,
+with the CH_SINKS and HIST_CTRL.BANK values in effect at that edge.
 
 .. list-table::
    :header-rows: 1
@@ -926,8 +933,10 @@ base.
 
 Entries are taken from the sink in order. An entry is written only if all its
 bytes fit in the free space, computed with every earlier accepted entry
-counted as used. Otherwise it is dropped whole and counted in RING_DROPS. RING_WPTR advances past an entry only after every burst of that
-entry has returned OKAY (or EXOKAY), in entry order.
+counted as used. Otherwise it is dropped whole and counted in RING_DROPS. RING_WPTR advances past an entry only after every
+burst of that entry has returned OKAY (or EXOKAY), in entry order. A read of
+RING_WPTR that completes at edge x includes every entry whose last OKAY or
+EXOKAY handshake is at or before edge x - 4, and no later entry.
 
 The watermark cause is raised at any edge at which RING_WMARK is not 0 and
 the used space is at least RING_WMARK.
@@ -964,7 +973,9 @@ counted once in RING_DROPS. RING_STATUS shows STOPPED, and DRAINING until the
 last outstanding response has returned. The error cause is raised. A stopped
 ring holds STATUS.IDLE low only while it is DRAINING, and its discarded
 entries never do, so IDLE is reached once the interconnect has answered every
-accepted burst. The other ring keeps running.
+accepted burst. The other ring keeps running. A stopped ring stays enabled
+(RING_CTRL.ENABLE and RING_STATUS.ENABLED read 1) until ENABLE = 0 is
+written, so RING_BASE and RING_SIZE are refused while it is stopped.
 
 Writing RING_CTRL.ENABLE = 1 to a stopped or disabled ring restarts it with
 RING_WPTR set to RING_RPTR. The write is refused while the ring is DRAINING,
@@ -973,12 +984,18 @@ write has no effect on a ring that is enabled and running. Writing
 RING_CTRL.ENABLE = 0 disables the ring. Its accepted bursts finish (DRAINING
 meanwhile) and commit, and every later entry is dropped and counted. A
 disabled ring drops and counts every entry routed to it. Drop counts and the
-watermark cause can lag the event that causes them by a few cycles.
+watermark cause lag the event that causes them by at most the figures of
+section 14.6.
 
 An entry is in delivery from the take of its first word to the take of its
 last, and the sink can still be delivering it after its ring stops or is
 disabled. The outcome is defined as follows.
 
+- An entry is accepted when its first word is taken from the sink, so at most
+  four event entries and six waveform entries whose first AW follows a
+  disable can still be written after it. These bounds follow from the ring's
+  word queue (16 words for the event ring, 32 for the waveform ring), its
+  queue of four bursts and the AXI port's two-entry buffer.
 - An entry accepted before a disable is written whole and committed. DRAINING
   stays set until its last word is taken and every one of its bursts has
   returned its response, so a restart is refused until then.
@@ -998,9 +1015,14 @@ from a record with score S (the margin m of section 8.1) and energy E
     sb = clamp(floor((S - SCORE_OFFSET) / 2^SCORE_SHIFT), 0, 63)
     eb = clamp(floor((E - ENERGY_OFFSET) / 2^ENERGY_SHIFT), 0, 63)
 
+with SCORE_OFFSET and SCORE_SHIFT of HIST_SCORE and ENERGY_OFFSET and
+ENERGY_SHIFT of HIST_ENERGY.
+
 Every hit counts exactly, including back-to-back hits on one bin. The
 histogram accepts at most one hit every second cycle, and its queue holds
-four. Writing HIST_CTRL.CLEAR = 1 starts a sweep of 4,096 cycles that sets
+four. A bin read takes the bin memory for one cycle, and no hit is taken while
+a read waits, so bin reads made while hits arrive at one every second cycle
+can fill the queue. Writing HIST_CTRL.CLEAR = 1 starts a sweep of 4,096 cycles that sets
 every bin to 0. A sweep also runs after every reset. Hits that arrive during a
 sweep are dropped and counted in HIST_DROPS. The sweep after reset ends by
 edge 4,200, and a sweep started by a write at edge x ends by edge x + 4,200.
@@ -1032,16 +1054,19 @@ transfer returns PSLVERR, and changes nothing, in these cases:
 - a write to the model window with PSTRB other than 4'hF, and an access to
   the model window while STATUS.IDLE is clear that section 17.6 does not
   allow,
-- the refusals stated for CTRL, LATENCY and RING_CTRL, and those of the
-  model banks in section 17.6, of the multiplicity analyzer in section 18.5,
-  of the time-of-flight unit in section 19.5 and of gain tracking in section
-  20.5, which also raise the CFG_ERROR cause.
+- the refusals stated for CTRL, LATENCY and the ring registers, which raise
+  no cause,
+- those of the model banks in section 17.6, of the multiplicity analyzer in
+  section 18.5, of the time-of-flight unit in section 19.5 and of gain
+  tracking in section 20.5, which also raise the CFG_ERROR cause.
+
+A write refused for several reasons raises CFG_ERROR when any of them does.
 
 A write that completes at edge x takes effect from edge x + 1, except where a
 section states its own timing (CTRL.RUN in 5.1). Range checks apply to the
 value after the strobed bytes are merged, and the idle-only rule applies
 whatever the strobes. A transfer to an address that is not 4-byte aligned
-returns PSLVERR. A write to a counter clears it, whatever the data. Writes of
+returns PSLVERR. A write to a counter clears it, whatever the data and the strobes. Writes of
 LATENCY and CTRL wait while the L_min computation runs (STATUS.CALC_BUSY),
 which takes at most 40 cycles after a write that changes T_max (TREE_MAX), a
 gate or an enable. Access columns below use RW, RO, W1C and idle (RW,
@@ -1334,7 +1359,7 @@ the waveform ring.
      - RING_RPTR
      - RW
      - 0
-     - read pointer, 8-byte aligned, refused at or above RING_SIZE
+     - 31:3 read pointer, refused at or above RING_SIZE
    * - +0x18
      - RING_WMARK
      - RW
@@ -1461,6 +1486,54 @@ to it. A cause that occurs at the edge of the clearing write leaves the bit
 set. irq_o is the OR of the set bits whose IRQ_ENABLE bit is set, delayed by
 at most two cycles.
 
+A counter or cause follows its event with a lag. An event at edge e shows in
+a read that completes at edge x when x >= e + lag, with the largest lags in
+the following table. CFG_ERROR is set at the completion edge of the refused
+write, BANK_DRAINED at the edge the bank becomes STANDBY, and MSR_DONE and
+GAIN_LIMIT at the edges of sections 18.2 and 20.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Counter and cause
+     - Edge e of the event
+     - Largest lag
+   * - CH_OVERRUNS, CH_UNDERRUNS, OVERRUN, UNDERRUN
+     - the port edge of the dropped sample, the slot edge of the repeat
+     - 4
+   * - CH_TRIGGERS, CH_LOSSES, LOSS
+     - the slot edge of the sample
+     - 7
+   * - LATE_COUNT, LATE
+     - t_d of the decision
+     - 5
+   * - FAB_DROP_EVENT, FAB_DROP_HIST, FAB_DROP
+     - t_d + 1 of the record
+     - 4
+   * - FAB_DROP_WAVE, FAB_DROP (queue full)
+     - t_d + 1 of the record
+     - 5
+   * - FAB_DROP_WAVE, FAB_DROP (dropped at the head)
+     - the head drop
+     - 4, plus 1 for each queue-full drop counted in between
+   * - HIST_DROPS, HIST_DROP
+     - t_d + 1 of the record
+     - 12
+   * - RING_DROPS, EVENT_DROP, WAVE_DROP
+     - the take of the entry's first word
+     - 4, plus 1 for each drop of the ring still to be counted
+   * - RING_DROPS after an error stop
+     - the B handshake h of the error response
+     - 4 + j for the j-th of the entries dropped by the stop
+   * - EVENT_ERROR, WAVE_ERROR, RING_STATUS error field
+     - the B handshake of the error response
+     - 5 (4 for RING_STATUS.STOPPED)
+   * - EVENT_WATERMARK, WAVE_WATERMARK
+     - the B handshake that commits the entry, or the completion of a
+       RING_RPTR or RING_WMARK write
+     - 8, 7 and 5
+
 .. list-table::
    :header-rows: 1
    :widths: 10 24 66
@@ -1542,6 +1615,21 @@ whenever no swap is armed. The multiplicity analyzer and the time-of-flight
 unit have rules of their own (sections 18.5 and 19.5), and their states have
 no effect on STATUS.IDLE.
 
+IDLE follows the end of the last activity within the bounds below. A read of
+STATUS that completes at edge x shows IDLE = 1 when RUN is clear and x is at
+least
+
+- 8 edges after the completion of the RUN = 0 write,
+- 5 edges after the last decision strobe, and 10 edges after it when records
+  go to the histogram, 4 more for each histogram bin read in that time,
+- 5 edges after the last B handshake of each ring,
+- 1 edge after the completion of the first read that shows
+  STATUS.HIST_CLEARING = 0.
+
+No bound holds while the AXI slave withholds AWREADY, WREADY or BVALID, a
+stopped ring that is DRAINING included. RING_DROPS can still count the
+entries dropped by an error stop after IDLE reads 1 (section 14.6).
+
 16 Contention
 =============
 
@@ -1574,9 +1662,14 @@ listed below.
        edge of the load.
    * - A hit and an APB read on one histogram bin
      - While hits arrive the read returns the bin's value at some edge of the
-       transfer (order free). While idle it returns the exact count.
+       transfer (order free). While idle it returns the exact count. The read
+       can hold off hits (section 13).
    * - Two hits on one bin on close edges
      - Both count (forwarding).
+   * - A HIST_SCORE or HIST_ENERGY write and a hit in flight
+     - Each of the hit's offsets and shifts is the old or the new value
+       (order free). The offsets are applied one stage before the shifts, so
+       a hit never takes a new offset with an old shift.
    * - A hit and a clear sweep
      - The hit is dropped and counted in HIST_DROPS. A hit whose update is
        in progress when the sweep starts is cleared by the sweep.
@@ -1791,7 +1884,8 @@ writes refused for the banks are listed below.
      - ARM reads 1
 
 A MODEL or TREE_MAX write of 0 or above 64 is a range error as in section
-14.1, and raises no cause. A window read checked at the edge at which a swap
+14.1. It raises no cause unless it is also refused for a reason that raises
+CFG_ERROR (section 14.1). A window read checked at the edge at which a swap
 makes its bank active is refused.
 
 A model page write, a write of ARM = 1 and a SWAP_LO or SWAP_HI write are
@@ -2410,7 +2504,7 @@ included.
 A read of GAIN_LIVE whose transfer completes at edge x returns the G of every
 decision with t_d <= x - 6 and the A of every decision with t_d <= x - 5. A
 read of GAIN_LIMIT that completes at edge x shows the bits set by every
-decision with t_d <= x - 7. The cause of a decision's limit bit is set in
+decision with t_d <= x - 7 and by no later decision. The cause of a decision's limit bit is set in
 IRQ_STATUS at the same edge as the bit. A write of one to a GAIN_LIMIT bit
 or to the cause that completes at edge x clears what the decisions with
 t_d <= x - 5 set, and a decision with t_d >= x - 4 sets the bit again.
