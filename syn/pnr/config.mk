@@ -70,6 +70,13 @@ ifeq ($(DESIGN_NAME),cm_fab)
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))cm_fab_macros.tcl
 endif
 
+# The holding slots take a hold buffer chain on each of some 4,500 pulse bits
+# from the ports. At the shared utilization the core was 60 percent full
+# with about half of them in.
+ifeq ($(DESIGN_NAME),cm_arb)
+export CORE_UTILIZATION = 25
+endif
+
 # Sample capture has 4,411 port bits around 450 um2 of cells, so its die is
 # sized for the pins
 ifeq ($(DESIGN_NAME),cm_adc)
@@ -86,6 +93,13 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT    = 100
 export SETUP_SLACK_MARGIN = 10
 export HOLD_SLACK_MARGIN  = 20
+
+# In the holding slots and in sample capture, hold repair from the ports
+# stopped at the buffer cap of the stock flow with paths still failing, so
+# these blocks repair hold once more after the clock tree
+ifneq ($(filter $(DESIGN_NAME),cm_arb cm_adc),)
+export POST_CTS_TCL       = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+endif
 
 # ============================================================================
 # Reports
