@@ -53,9 +53,30 @@ its fine store.
 2 Constraints
 =============
 
-The clock clk_i has a period of 1,875 ps (533.33 MHz). Every data input and
-every output has a delay of 375 ps to clk_i, so a path from a port of a block
-to its first register, or from its last register to a port, has 1,500 ps.
+The clock clk_i has a period of 1,875 ps (533.33 MHz). Every block is laid
+out to the port delays of the following table, given against clk_i.
+
+==================  ===========  ===========
+Ports               Maximum      Minimum
+==================  ===========  ===========
+data inputs         375 ps       0 ps
+rst_ni of a unit    375 ps       0 ps
+outputs             375 ps       0 ps
+==================  ===========  ===========
+
+The maximum delay leaves 1,500 ps of the cycle for a path from an input port
+to the first register, and for a path from the last register to an output
+port. It is a figure that each block is laid out to on its own, not a share
+of the cycle between two blocks, because both sides of a block boundary are
+given 1,500 ps (section 6).
+
+The minimum delay is 0 ps at every port. An input is driven by a register of
+another block, or of the logic outside cm_top, which can change a few tens
+of picoseconds after the clock edge. The hold check of a path from an input
+port therefore takes no arrival time from its driver, and such paths are
+repaired for hold like internal paths. An output may change no earlier than
+the clock edge at its port.
+
 The timing exceptions are listed in the following table.
 
 ==========  ==============  ===================================================
@@ -67,8 +88,9 @@ rst_ni      false path      in cm_top only, where it enters the reset
 ==========  ==============  ===================================================
 
 In a unit, rst_ni is the output of the reset synchronizer of cm_top, so the
-layout times its release with the same input delay as a data port. Synthesis
-leaves rst_ni untimed because the reset net is unbuffered before placement.
+layout times its release (recovery and removal) with the delays of a data
+input. Synthesis leaves rst_ni untimed because the reset net is unbuffered
+before placement.
 
 3 Flow settings
 ===============
@@ -85,8 +107,9 @@ BC_LIB_FILES            macro Liberty files            Liberty view
 ADDITIONAL_LEFS,        the seven macros in use
 ADDITIONAL_LIBS
 GDS_ALLOW_EMPTY         fake.*                         the macros have no GDS
-CORE_UTILIZATION        40 (12 for cm_adc)             cm_adc is sized for its
-                                                       4,411 port bits
+CORE_UTILIZATION        40 (12 for cm_adc, 25 for      cm_adc is sized for its
+                        cm_arb)                        4,411 port bits, cm_arb
+                                                       for its hold buffers
 CORE_ASPECT_RATIO       2 for cm_hist, 3 for cm_msr    the 167 um tall RAMs
 MACRO_PLACEMENT_TCL     syn/pnr/cm_tof_macros.tcl      pin edges of the
                         and cm_fab_macros.tcl for      fakeregfile_128x64
@@ -97,14 +120,29 @@ MACRO_PLACE_HALO        2 2
 PLACE_PINS_ARGS         every track                    cm_regs has 4,850 port
                                                        bits
 SETUP_SLACK_MARGIN      10 ps
-HOLD_SLACK_MARGIN       20 ps                          margin at the BC corner
+HOLD_SLACK_MARGIN       20 ps                          margin at both corners
 TNS_END_PERCENT         100                            repair every path
+POST_CTS_TCL            syn/pnr/hold_repair.tcl for    hold repair past the
+                        cm_arb and cm_adc              buffer cap
 POST_FINAL_REPORT_TCL   syn/pnr/corner_report.tcl      slack per corner and
                                                        unrouted nets
 ======================  =============================  ========================
 
 The netlist of each block enters the flow by SYNTH_NETLIST_FILES, built with
 the cells that the platform bars from the flow also barred in synthesis.
+
+Each pulse bit of a pair record enters cm_arb at its port and reaches the
+holding slots of both channels of the pair through one mux, so some 4,500
+flops take their data almost straight from a port. Their clock arrives some
+145 ps after the port edge at WC, and each of these paths needs a chain of
+hold buffers. The stock repair adds buffers up to 20 percent of the
+instances and then stops. On the shared settings it stopped there both after
+the clock tree and after global routing, and cm_arb ended with hold slacks of
+-116.5 ps at WC and -77.4 ps at BC at the holding slots, cm_adc with
+-32.0 ps and -31.7 ps at its seeded registers. The two blocks therefore
+repair hold once more after the clock tree without that cap
+(syn/pnr/hold_repair.tcl), and cm_arb is placed at 25 percent utilization to
+leave room for its chains.
 
 A fakeregfile_128x64 has some 220 pins on one 33.6 um edge on M4, one to a
 track. Where the macro placer left such an edge within about half a micron of
@@ -125,58 +163,79 @@ listed in the following table, as printed by make pnr-report. Cells are the
 standard cells after routing without fill cells, area is the standard-cell
 and macro area and slack is in picoseconds.
 
-Every block but cm_hist was laid out from the RTL of the two model banks
-(Comrie-PSD Interface Specification, section 17). cm_pair and cm_adc hold no
-bank logic, but were laid out again because the bank fields widened the
-configuration types at their ports. cm_hist keeps the figures of its earlier
-layout, because its RTL and the package types it uses have not changed since.
-cm_tree, cm_rel, cm_regs, cm_dma, cm_arb, cm_pair, cm_fab, cm_msr and cm_tof
-were laid out on the final RTL of this tree, which holds the time-of-flight
-unit. The crossing offset widened the pulse context at the ports of cm_arb,
-cm_tree, cm_fab and cm_dma, cm_rel and cm_regs gained the fine store and the
-time-of-flight registers, cm_pair forms the offset, and cm_msr takes the
-shared bin array. cm_time, cm_adc and cm_hist keep the rows of their earlier
-layouts, because their RTL and the package types they use have not changed
-since. cm_gain, the gain tracking unit, was laid out on its own RTL at the
-shared settings, which it needs no exception to. Its worst setup path at WC
-runs from the energy port to the stage 1 addends. cm_regs was laid out again
-with the gain tracking registers, and the other blocks keep their rows,
-because their RTL and the package types at their ports are unchanged by gain
-tracking.
+Every block but cm_pair was laid out on this tree to the port delays of
+section 2, with the settings of section 3. The row of cm_pair, marked with an
+asterisk, is from its earlier layout, in which 375 ps was both the maximum
+and the minimum delay of every port, so its port paths were checked for hold
+with 375 ps of arrival that no driver gives. It will be laid out again to
+the constraints of section 2.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
-cm_tree     32,894      27    22,952    41.2     136.1      47.4     949.7      19.9         0    0  pass
-cm_time      7,941       0     1,071    43.8     377.5      52.1     963.3      21.4         0    0  pass
-cm_rel      12,784       1     2,009    42.5     330.6      75.0     918.3      23.7         0    0  pass
-cm_regs     48,549       0     6,617    46.4     411.4      75.2    1067.0      32.3         0    0  pass
-cm_adc       4,628       0       559    15.0     897.7      86.9    1216.0      40.2         0    0  pass
-cm_hist      5,298       2     7,072    40.9     274.2      94.8     897.3      26.5         0    0  pass
-cm_dma      23,081       0     3,280    42.8     118.7      57.7     833.8      25.3         0    0  pass
-cm_arb      21,965       0     2,883    45.3     651.4      85.9    1192.6      39.3         0    0  pass
-cm_pair     14,958       2     3,468    42.5     156.6      44.5     650.0      18.2         0    0  pass
-cm_fab      20,058       1     3,105    44.2     797.2      58.2    1033.5      18.2         0    0  pass
-cm_msr       8,262       3     4,861    41.2     228.9      59.2    1084.6      19.2         0    0  pass
-cm_tof      13,029       8     3,635    42.8     425.3      53.8    1046.1      17.0         0    0  pass
-cm_gain      4,598       0       591    48.4     199.9      56.3     874.2      24.3         0    0  pass
+cm_tree     37,868      27    23,428    42.0      86.2      41.1     863.8      18.5         0    0  pass
+cm_time     10,279       0     1,258    51.8     164.3      52.3     861.0      23.6         0    0  pass
+cm_rel      13,082       1     2,042    43.3     307.7      75.6     911.6      25.9         0    0  pass
+cm_regs     51,842       0     6,914    48.5     102.5      81.1     831.5      34.8         0    0  pass
+cm_adc       6,335       0       707    18.9     585.5      85.9    1074.8      35.6         0    0  pass
+cm_hist      6,508       2     7,181    41.5      45.6     103.0     805.4      44.3         0    0  pass
+cm_dma      27,803       0     3,674    47.9      32.9      56.7     789.1      23.2         0    0  pass
+cm_arb      40,977       0     4,708    46.1     524.3      89.5    1060.9      29.7         0    0  pass
+cm_pair *   14,958       2     3,468    42.5     156.6      44.5     650.0      18.2         0    0  pass
+cm_fab      23,589       1     3,417    48.6     431.6      58.3     997.3      18.9         0    0  pass
+cm_msr       9,674       3     4,980    42.2     269.6      57.9     999.3      18.3         0    0  pass
+cm_tof      14,651       8     3,770    44.4     348.3      62.2     970.3      12.7         0    0  pass
+cm_gain      6,460       0       749    61.2      87.1      55.8     824.2      22.2         0    0  pass
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 
-The layouts ran on a shared 8-core machine with a load average of 8 to 30,
-two at a time with two threads each. cm_msr, cm_arb, cm_pair, cm_dma and
-cm_tree took 35 minutes in all, cm_fab 5 minutes on its hand placement, and
-cm_regs and cm_rel 25 minutes. cm_tof took 2.2 minutes on its hand placement,
-synthesis included, laid out alone at a load average of about 16. cm_gain
-took 0.9 minutes, synthesis included, laid out alone at a load average of
-about 18.
+The worst hold slack at BC is 12.7 ps, at a write data pin of a bin RAM of
+cm_tof. In cm_adc, cm_arb, cm_hist and cm_gain the worst hold path at BC
+starts at an input port, and in the other blocks it is internal, most often
+into a RAM pin. The worst setup slack at WC is 32.9 ps, in cm_dma on the
+space count of the waveform ring. Setup slack at WC fell in most blocks
+(cm_hist from 274.2 ps to 45.6 ps). In cm_dma, cm_hist and cm_gain the worst
+setup path ends in a chain of five to seven hold buffers, put in for a short
+path into the same register, and in cm_dma and cm_hist that setup path
+starts at an input port.
+
+The hold buffers are counted in the following table from the repairs after
+the clock tree and after global routing. The growth is taken against the
+cells of the block's previous layout on the earlier constraints. cm_gain and
+cm_hist, laid out once more on the earlier constraints for comparison, gave
+their previous rows exactly and took no hold buffer, so the growth can be
+taken as the hold repair of the port paths.
+
+==========  ============  ==============  ========
+Block       Hold buffers  Previous cells  Growth
+==========  ============  ==============  ========
+cm_tree            5,951          32,894     4,974
+cm_time            2,350           7,941     2,338
+cm_rel               422          12,784       298
+cm_regs            3,370          48,549     3,293
+cm_adc             1,710           4,628     1,707
+cm_hist            1,209           5,298     1,210
+cm_dma             4,683          23,081     4,722
+cm_arb            18,652          21,965    19,012
+cm_fab             3,565          20,058     3,531
+cm_msr             1,562           8,262     1,412
+cm_tof             1,830          13,029     1,622
+cm_gain            1,857           4,598     1,862
+==========  ============  ==============  ========
+
+The layouts ran on a shared 8-core machine with a load average of 4 to 15,
+two at a time with two threads each. The twelve blocks took 13 minutes in
+all, synthesis included, and the flow of one block took 1.2 to 3.7 minutes,
+cm_regs and cm_tree the longest. cm_arb and cm_adc were then laid out again
+with their hold repair in 3.3 minutes.
 
 5 Equivalence and gate level
 ============================
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
-following table. cm_gain and cm_regs were checked on their layouts of
-this tree, and the other blocks on the layouts of the table in section 4.
+following table. Every block but cm_pair was checked on its layout of
+section 4, and cm_pair on its earlier layout. The twelve checks took about
+3.5 minutes.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -223,8 +282,9 @@ gate_reset_x                in reset, every control output known and low; for   
                             512 cycles after reset and through one register
                             read, every control output known
 gate_tof_edges              every phase of tof_edges on eight slots, with       pass
-                            same-edge and earlier-event pairs, every fine field
-                            at the input of cm_tof, every bin of every slot
+                            same-edge and earlier-event pairs, every fine
+                            field at the input of cm_tof, every bin of every
+                            slot
                             read against the model after each phase, and
                             TOF_STATUS read through each clear sweep
 gate_tof_registers          every refusal of the time-of-flight registers at    pass
@@ -270,7 +330,19 @@ start state is left to the test list of make test.
 6 Limits
 ========
 
-The paths between blocks are not timed across the block boundary. They are
-budgeted by the port delays of section 2, which give each side 1,500 ps of
-the cycle. The reset of a unit is timed from its port, not through the reset
-tree of the whole design. The blocks are not assembled into one layout.
+Paths between blocks are not timed across the block boundary in any layout.
+Each side of a port is laid out against the maximum delay of 375 ps, so a
+path from a register of one block to a register of the next is checked only
+as two halves of up to 1,500 ps each, which together can take 3,000 ps of
+the 1,875 ps cycle. Such a path is timed whole only in the synthesis of the
+full design (make synth), by an estimate of the layout before placement.
+
+The hold check at an input port takes its driver to change at the clock
+edge at the port, with no clock tree or clock-to-output delay of its own.
+The capturing register sees the edge after the tree of its block (some
+90 ps at BC and 145 ps at WC in cm_arb), so the check holds as long as the
+clock reaches the ports of two blocks together. The skew between the clock
+ports of two blocks is not modelled.
+
+The reset of a unit is timed from its port, not through the reset tree of
+the whole design. The blocks are not assembled into one layout.
