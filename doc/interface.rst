@@ -177,6 +177,36 @@ The ports of cm_top are listed below. Vectors indexed by channel use bit c
      - 1
      - Level interrupt
 
+2.1 Port timing
+---------------
+
+Every port other than clk_i, rst_ni and sync_i is synchronous to the rising
+edge of clk_i. rst_ni is asserted asynchronously and released through the
+block's reset synchronizer, and sync_i enters through a two-flop synchronizer
+(section 7.1), so neither has a timing requirement against clk_i. The other
+ports are timed at the pins as listed in the following table, relative to
+the rising edge of clk_i at its pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Ports
+     - Timing
+   * - Inputs
+     - Valid no later than 375 ps after an edge, so the block needs 1,500 ps
+       of setup before the next edge, and stable until that next edge, so the
+       block needs no hold time.
+   * - Outputs
+     - Valid no later than 1,500 ps after an edge, 375 ps before the next,
+       and unchanged until that edge, so a receiver with a hold time of 0 ps
+       at the next edge is met.
+
+The figures are those that every unit's layout is timed to at its own ports
+(Comrie-PSD Physical Design, section 2). The wiring of cm_top between the
+pins and the units is not laid out, so it must be timed in the integrator's
+layout.
+
 3 Clock, reset and cycle numbering
 ==================================
 
