@@ -37,10 +37,12 @@ module cm_front
   localparam int unsigned PEAK_LEFT_W = 5;
   localparam int unsigned TAP_W = $clog2(HISTORY_DEPTH);
   localparam int unsigned START_HOLD = 16;
-  localparam int unsigned COUNT_W = (DEAD_TIME_W > REARM_TIMEOUT_W) ? DEAD_TIME_W : REARM_TIMEOUT_W;
+  localparam int unsigned WAIT_COUNT_W = REARM_TIMEOUT_W + 1;
+  localparam int unsigned TIMER_W = (DEAD_TIME_W > WAIT_COUNT_W) ? DEAD_TIME_W : WAIT_COUNT_W;
 
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
   localparam logic [EDGE_AGE_W-1:0] EDGE_AGE_MAX = '1;
+  localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
 
   typedef enum logic [2:0] {
     STATE_START      = 3'd0,
@@ -91,7 +93,7 @@ module cm_front
   logic           [1:0]                     seeded_q;
   trigger_state_e [1:0]                     state_q;
   logic           [1:0]                     attempt_q;
-  logic           [1:0][       COUNT_W-1:0] dead_left_q;
+  logic           [1:0][       TIMER_W-1:0] timer_q;
   logic           [1:0][         RUN_W-1:0] clean_run_q;
   logic           [1:0]                     above_q;
   logic           [1:0][    EDGE_AGE_W-1:0] last_edge_age_q;
@@ -302,8 +304,8 @@ module cm_front
   logic [         4:0] peak_window2;
   logic [  GATE_W-1:0] long2;
   logic [         3:0] shift2;
-  logic [ COUNT_W-1:0] dead_time2;
-  logic [ COUNT_W-1:0] rearm_timeout2;
+  logic [ TIMER_W-1:0] dead_time2;
+  logic [ TIMER_W-1:0] rearm_timeout2;
   logic                at_threshold;
   logic                below_rearm;
   logic                above;
@@ -317,8 +319,8 @@ module cm_front
   assign peak_window2      = regs_front_channel_i[ch2].peak_window;
   assign long2             = regs_front_channel_i[ch2].long_len;
   assign shift2            = regs_front_channel_i[ch2].baseline_shift;
-  assign dead_time2        = COUNT_W'(regs_front_dead_time_i[ch2]);
-  assign rearm_timeout2    = COUNT_W'(regs_front_channel_i[ch2].rearm_timeout);
+  assign dead_time2        = TIMER_W'(regs_front_dead_time_i[ch2]);
+  assign rearm_timeout2    = TIMER_W'(regs_front_channel_i[ch2].rearm_timeout);
 
   assign at_threshold      = stage2_q.level >= $signed({1'b0, trig_threshold2});
   assign below_rearm       = stage2_q.level < $signed({1'b0, rearm_threshold2});
@@ -363,7 +365,7 @@ module cm_front
   logic                         dead_period;
   logic                         own_edge_seen;
   logic                         attempt_next;
-  logic           [COUNT_W-1:0] dead_left_next;
+  logic           [TIMER_W-1:0] timer_next;
   logic           [  RUN_W-1:0] clean_run_cur;
   logic           [  RUN_W-1:0] clean_run_next;
   logic                         frozen;
@@ -382,11 +384,11 @@ module cm_front
   assign rearm         = below_rearm && !loss;
 
   always_comb begin
-    state_next     = state_cur;
-    attempt_next   = attempt_q[ch2];
-    dead_left_next = dead_left_q[ch2];
-    frozen         = 1'b0;
-    trigger        = 1'b0;
+    state_next   = state_cur;
+    attempt_next = attempt_q[ch2];
+    timer_next   = timer_q[ch2];
+    frozen       = 1'b0;
+    trigger      = 1'b0;
 
     unique case (state_cur)
       STATE_START: begin
@@ -397,36 +399,38 @@ module cm_front
 
       STATE_ARMED: begin
         if (active2_q && at_threshold) begin
-          trigger        = 1'b1;
-          frozen         = 1'b1;
-          attempt_next   = 1'b0;
-          dead_left_next = dead_time2 - COUNT_W'(1);
-          state_next     = STATE_DEAD;
+          trigger      = 1'b1;
+          frozen       = 1'b1;
+          attempt_next = 1'b0;
+          timer_next   = dead_time2 - TIMER_W'(1);
+          state_next   = STATE_DEAD;
         end
       end
 
       STATE_DEAD: begin
         frozen       = 1'b1;
         attempt_next = (attempt_q[ch2] || below_rearm) && !loss;
-        if (dead_left_q[ch2] <= COUNT_W'(1)) begin
-          state_next     = attempt_next ? STATE_ARMED : STATE_WAIT_REARM;
-          dead_left_next = rearm_timeout2;
+        if (timer_q[ch2] <= TIMER_W'(1)) begin
+          state_next = attempt_next ? STATE_ARMED : STATE_WAIT_REARM;
+          timer_next = TIMER_W'(1);
         end else begin
-          dead_left_next = dead_left_q[ch2] - COUNT_W'(1);
+          timer_next = timer_q[ch2] - TIMER_W'(1);
         end
       end
 
-      // The counter holds the WAIT_REARM samples still allowed, and a
-      // timeout of 0 stays at 0 so the channel waits for REARM only
+      // The timer numbers the WAIT_REARM samples from 1 and is compared with
+      // the timeout in effect at each sample. It is one bit wider than the
+      // timeout and holds at its top, so a timeout of 0, a value the count
+      // has passed or a held count never matches.
       STATE_WAIT_REARM: begin
         frozen = 1'b1;
         if (rearm) begin
           state_next = STATE_ARMED;
-        end else if (dead_left_q[ch2] == COUNT_W'(1)) begin
+        end else if (timer_q[ch2] == rearm_timeout2) begin
           state_next = STATE_RECOVER;
         end
-        if (dead_left_q[ch2] != '0) begin
-          dead_left_next = dead_left_q[ch2] - COUNT_W'(1);
+        if (timer_q[ch2] != TIMER_MAX) begin
+          timer_next = timer_q[ch2] + TIMER_W'(1);
         end
       end
 
@@ -540,7 +544,7 @@ module cm_front
       if (!rst_ni) begin
         state_q[ch]           <= STATE_START;
         attempt_q[ch]         <= 1'b0;
-        dead_left_q[ch]       <= '0;
+        timer_q[ch]           <= '0;
         clean_run_q[ch]       <= '0;
         above_q[ch]           <= 1'b0;
         last_edge_age_q[ch]   <= EDGE_AGE_MAX;
@@ -553,7 +557,7 @@ module cm_front
       end else if (load) begin
         state_q[ch]           <= state_next;
         attempt_q[ch]         <= attempt_next;
-        dead_left_q[ch]       <= dead_left_next;
+        timer_q[ch]           <= timer_next;
         clean_run_q[ch]       <= clean_run_next;
         above_q[ch]           <= above;
         last_edge_age_q[ch]   <= last_edge_next;
