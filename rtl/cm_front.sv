@@ -74,6 +74,7 @@ module cm_front
     logic [SAMPLE_INDEX_W-1:0]  index;
     logic signed [SIGNED_W-1:0] level;
     logic signed [SIGNED_W-1:0] slope;
+    logic signed [SIGNED_W-1:0] step;
     logic signed [DIFF_W-1:0]   error;
     logic [BASELINE_W-1:0]      baseline;
   } stage2_t;
@@ -96,6 +97,7 @@ module cm_front
   logic           [1:0][       TIMER_W-1:0] timer_q;
   logic           [1:0][         RUN_W-1:0] clean_run_q;
   logic           [1:0]                     above_q;
+  logic           [1:0]                     step_above_q;
   logic           [1:0][    EDGE_AGE_W-1:0] last_edge_age_q;
   logic           [1:0][    EDGE_AGE_W-1:0] second_edge_age_q;
   logic           [1:0]                     peak_open_q;
@@ -224,12 +226,13 @@ module cm_front
   end
 
   // ==========================================================================
-  // Stage 1: baseline difference, level and derivative
+  // Stage 1: baseline difference, level, derivative and step
   // ==========================================================================
   logic                     ch1;
   logic    [BASELINE_W-1:0] baseline1;
   logic    [  SAMPLE_W-1:0] pre_tap1;
   logic    [  SAMPLE_W-1:0] lag_tap1;
+  logic    [  SAMPLE_W-1:0] step_tap1;
   stage2_t                  stage2_d;
   stage2_t                  stage2_q;
   logic                     valid2_q;
@@ -243,6 +246,10 @@ module cm_front
   assign pre_tap1 = seed1_q ? stage1_q.signal : stage1_q.pre_tap;
   assign lag_tap1 = seed1_q ? stage1_q.signal : stage1_q.lag_tap;
 
+  // In stage 1, history entry 1 holds the channel's previous sample in its
+  // true polarity, so the step needs no tap of its own
+  assign step_tap1 = seed1_q ? stage1_q.signal : history_q[1];
+
   always_comb begin
     stage2_d.odd = ch1;
     stage2_d.age_two = stage1_q.age_two;
@@ -250,6 +257,7 @@ module cm_front
     stage2_d.level = $signed({1'b0, stage1_q.signal}) -
         $signed({1'b0, baseline1[BASELINE_W-1:BASELINE_FRAC]});
     stage2_d.slope = $signed({1'b0, stage1_q.signal}) - $signed({1'b0, lag_tap1});
+    stage2_d.step = $signed({1'b0, stage1_q.signal}) - $signed({1'b0, step_tap1});
     stage2_d.error = $signed({1'b0, pre_tap1, BASELINE_FRAC'(0)}) - $signed({1'b0, baseline1});
     stage2_d.baseline = baseline1;
   end
@@ -309,6 +317,7 @@ module cm_front
   logic                at_threshold;
   logic                below_rearm;
   logic                above;
+  logic                step_above;
 
   assign ch2               = stage2_q.odd;
   assign update2           = valid2_q && live_q[ch2];
@@ -325,11 +334,16 @@ module cm_front
   assign at_threshold      = stage2_q.level >= $signed({1'b0, trig_threshold2});
   assign below_rearm       = stage2_q.level < $signed({1'b0, rearm_threshold2});
   assign above             = stage2_q.slope >= $signed({1'b0, pileup_threshold2});
+  assign step_above        = stage2_q.step >= $signed({1'b0, pileup_threshold2});
 
   // ==========================================================================
   // Stage 2: derivative rising edges
   // ==========================================================================
+  logic                  above_before_seed;
   logic                  above_cur;
+  logic                  step_above_cur;
+  logic                  lag_rising;
+  logic                  step_rising;
   logic                  rising;
   logic [EDGE_AGE_W-1:0] last_edge_cur;
   logic [EDGE_AGE_W-1:0] second_edge_cur;
@@ -339,9 +353,16 @@ module cm_front
   logic [EDGE_AGE_W-1:0] second_edge_older;
   logic [           1:0] edges_before;
 
-  // The derivative before the seed is taken as 0
-  assign above_cur = seed2_q ? (pileup_threshold2 == '0) : above_q[ch2];
-  assign rising = above && !above_cur;
+  // The derivative and the step before the seed are taken as 0
+  assign above_before_seed = pileup_threshold2 == '0;
+  assign above_cur = seed2_q ? above_before_seed : above_q[ch2];
+  assign step_above_cur = seed2_q ? above_before_seed : step_above_q[ch2];
+
+  // A pulse that starts less than LAG samples after the one before leaves
+  // the derivative above PU_THR, so only a new rise of the step shows it
+  assign lag_rising = above && !above_cur;
+  assign step_rising = above_cur && step_above && !step_above_cur;
+  assign rising = lag_rising || step_rising;
   assign last_edge_cur = seed2_q ? EDGE_AGE_MAX : last_edge_age_q[ch2];
   assign second_edge_cur = seed2_q ? EDGE_AGE_MAX : second_edge_age_q[ch2];
 
@@ -547,6 +568,7 @@ module cm_front
         timer_q[ch]           <= '0;
         clean_run_q[ch]       <= '0;
         above_q[ch]           <= 1'b0;
+        step_above_q[ch]      <= 1'b0;
         last_edge_age_q[ch]   <= EDGE_AGE_MAX;
         second_edge_age_q[ch] <= EDGE_AGE_MAX;
         peak_open_q[ch]       <= 1'b0;
@@ -560,6 +582,7 @@ module cm_front
         timer_q[ch]           <= timer_next;
         clean_run_q[ch]       <= clean_run_next;
         above_q[ch]           <= above;
+        step_above_q[ch]      <= step_above;
         last_edge_age_q[ch]   <= last_edge_next;
         second_edge_age_q[ch] <= second_edge_next;
         peak_open_q[ch]       <= peak_open_next;
