@@ -31,6 +31,7 @@ module cm_front_checker
     input logic         [         1:0]                  seeded_i,
     input logic                                         active_i,
     input logic                                         frozen_i,
+    input logic                                         rising_i,
     input logic                                         loss_i,
     input logic                                         dead_i,
     input logic                                         wait_rearm_i,
@@ -50,7 +51,9 @@ module cm_front_checker
   localparam int unsigned SINCE_W = DEAD_TIME_W + 2;
   localparam int unsigned EDGE_AGE_W = 6;
   localparam int unsigned WAIT_COUNT_W = REARM_TIMEOUT_W + 1;
+  localparam int unsigned GATE_COUNT_W = GATE_W + 1;
   localparam logic [EDGE_AGE_W-1:0] EDGE_AGE_MAX = '1;
+  localparam logic [WAIT_COUNT_W-1:0] WAIT_COUNT_MAX = '1;
 
   // The properties sample rst_ni through disable iff, while the counters
   // below reset on it asynchronously
@@ -81,6 +84,23 @@ module cm_front_checker
         front_regs_busy_o
       }
   ));
+
+  // ==========================================================================
+  // Samples at stage 2
+  // ==========================================================================
+  // The polarity-corrected sample of the stream, delayed to the stage 2 edge
+  // of the design, gives the step without the design's history
+  logic [SAMPLE_W-1:0] signal_in;
+  logic [SAMPLE_W-1:0] signal_delay1_q;
+  logic [SAMPLE_W-1:0] signal_delay2_q;
+
+  assign signal_in = regs_front_channel_i[adc_front_sample_i.odd].polarity ?
+                     ~adc_front_sample_i.code : adc_front_sample_i.code;
+
+  always_ff @(posedge clk_i) begin
+    signal_delay1_q <= signal_in;
+    signal_delay2_q <= signal_delay1_q;
+  end
 
   // ==========================================================================
   // Trigger rules
@@ -223,29 +243,51 @@ module cm_front_checker
     // Dead period and losses
     // ------------------------------------------------------------------------
     // Rising edges, the dead period and the own edge are rebuilt here from
-    // the derivative, the trigger and ARMED alone
-    logic                    sample;
-    logic                    above;
-    logic                    rising;
-    logic                    above_q;
-    logic [  EDGE_AGE_W-1:0] edge_age_q;
-    logic                    in_dead_q;
-    logic                    own_seen_q;
-    logic [WAIT_COUNT_W-1:0] wait_count_q;
-    logic                    loss_expected_q;
+    // the derivative, the stream, the trigger and ARMED alone
+    logic                           sample;
+    logic signed [    SIGNED_W-1:0] threshold;
+    logic signed [    SIGNED_W-1:0] slope_before;
+    logic signed [    SIGNED_W-1:0] step_now;
+    logic signed [    SIGNED_W-1:0] step_before;
+    logic                           lag_edge;
+    logic                           step_edge;
+    logic                           rising;
+    logic        [    SAMPLE_W-1:0] signal_q;
+    logic signed [    SIGNED_W-1:0] slope_q;
+    logic signed [    SIGNED_W-1:0] step_q;
+    logic        [  EDGE_AGE_W-1:0] edge_age_q;
+    logic                           in_dead_q;
+    logic                           own_seen_q;
+    logic        [WAIT_COUNT_W-1:0] wait_count_q;
+    logic        [  WAIT_COUNT_W:0] wait_position;
+    logic        [WAIT_COUNT_W-1:0] timeout;
+    logic                           timeout_due;
+    logic                           loss_expected_q;
 
     assign sample = update_i && update_odd_i == Odd;
-    assign above  = slope_i >= $signed({1'b0, regs_front_channel_i[ch].pileup_threshold});
-    assign rising = above && !(seed_i ? regs_front_channel_i[ch].pileup_threshold == '0 : above_q);
+    assign threshold = $signed({1'b0, regs_front_channel_i[ch].pileup_threshold});
+
+    // d[n0 - 1] and e[n0 - 1] are 0, and s[n0 - 1] is s[n0]
+    assign slope_before = seed_i ? '0 : slope_q;
+    assign step_before = seed_i ? '0 : step_q;
+    assign step_now = seed_i ? '0 : $signed({1'b0, signal_delay2_q}) - $signed({1'b0, signal_q});
+
+    assign lag_edge = slope_i >= threshold && slope_before < threshold;
+    assign step_edge = slope_before >= threshold && step_now >= threshold && step_before < threshold;
+    assign rising = lag_edge || step_edge;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        above_q    <= 1'b0;
+        signal_q   <= '0;
+        slope_q    <= '0;
+        step_q     <= '0;
         edge_age_q <= EDGE_AGE_MAX;
         in_dead_q  <= 1'b0;
         own_seen_q <= 1'b0;
       end else if (sample) begin
-        above_q <= above;
+        signal_q <= signal_delay2_q;
+        slope_q  <= slope_i;
+        step_q   <= step_now;
         if (rising) begin
           edge_age_q <= '0;
         end else if (seed_i) begin
@@ -264,6 +306,9 @@ module cm_front_checker
         end
       end
     end
+
+    assert_rising_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sample |-> rising_i == rising);
 
     assert_loss_only_dead :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sample && loss_i |-> in_dead_q);
@@ -299,32 +344,85 @@ module cm_front_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) front_regs_loss_o[ch] == loss_expected_q);
 
     // ------------------------------------------------------------------------
+    // Pile-up flag
+    // ------------------------------------------------------------------------
+    // Rising edges of the long gate, g = n_t - PRE to g + LONG - 1, from the
+    // edges of the PRE_MAX samples before each sample
+    logic [     PRE_MAX-1:0] edge_history_q;
+    logic [     PRE_MAX-1:0] pre_mask;
+    logic [GATE_COUNT_W-1:0] edges_at_trigger;
+    logic [GATE_COUNT_W-1:0] gate_edges_q;
+    logic [      GATE_W-1:0] gate_rest_q;
+    logic [      GATE_W-1:0] rest_at_trigger;
+    logic                    pileup_expected_q;
+
+    assign pre_mask = PRE_MAX'((1 << regs_front_channel_i[ch].pre_trigger) - 1);
+    assign edges_at_trigger = GATE_COUNT_W'(rising) + GATE_COUNT_W'($countones(
+        edge_history_q & pre_mask
+    ));
+    assign rest_at_trigger = regs_front_channel_i[ch].long_len -
+                             GATE_W'(regs_front_channel_i[ch].pre_trigger) - GATE_W'(1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        edge_history_q    <= '0;
+        gate_edges_q      <= '0;
+        gate_rest_q       <= '0;
+        pileup_expected_q <= 1'b0;
+      end else if (sample) begin
+        edge_history_q <= seed_i ? '0 : {edge_history_q[PRE_MAX-2:0], rising};
+        if (trigger_i) begin
+          gate_edges_q <= edges_at_trigger;
+          gate_rest_q  <= rest_at_trigger;
+          if (rest_at_trigger == '0) begin
+            pileup_expected_q <= edges_at_trigger >= GATE_COUNT_W'(2);
+          end
+        end else if (gate_rest_q != '0) begin
+          gate_edges_q <= gate_edges_q + GATE_COUNT_W'(rising);
+          gate_rest_q  <= gate_rest_q - GATE_W'(1);
+          if (gate_rest_q == GATE_W'(1)) begin
+            pileup_expected_q <= gate_edges_q + GATE_COUNT_W'(rising) >= GATE_COUNT_W'(2);
+          end
+        end
+      end
+    end
+
+    assert_pileup_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_gate_end |-> front_feat_gate_end_o.pileup == pileup_expected_q);
+
+    // ------------------------------------------------------------------------
     // Re-arm timeout
     // ------------------------------------------------------------------------
-    // Consecutive WAIT_REARM samples before the current one
+    // Consecutive WAIT_REARM samples before the current one. The count holds
+    // at its top, which is above every timeout, so a long wait never meets a
+    // timeout again.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_count_q <= '0;
       end else if (sample) begin
         if (wait_rearm_i && !seed_i) begin
-          wait_count_q <= wait_count_q + 1'b1;
+          if (wait_count_q != WAIT_COUNT_MAX) begin
+            wait_count_q <= wait_count_q + WAIT_COUNT_W'(1);
+          end
         end else begin
           wait_count_q <= '0;
         end
       end
     end
 
+    // The timeout is the register value at this sample
+    assign wait_position = {1'b0, wait_count_q} + (WAIT_COUNT_W + 1)'(1);
+    assign timeout = WAIT_COUNT_W'(regs_front_channel_i[ch].rearm_timeout);
+    assign timeout_due = wait_rearm_i && timeout != '0 && wait_position == {1'b0, timeout};
+
     assert_recover_after_timeout :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sample && !seed_i && next_recover_i && !recover_i |->
-      wait_rearm_i && regs_front_channel_i[ch].rearm_timeout != '0 &&
-      wait_count_q + 1'b1 == WAIT_COUNT_W'(regs_front_channel_i[ch].rearm_timeout));
+      sample && !seed_i && next_recover_i && !recover_i |-> timeout_due);
 
     assert_timeout_taken :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sample && !seed_i && wait_rearm_i && regs_front_channel_i[ch].rearm_timeout != '0 &&
-      wait_count_q + 1'b1 == WAIT_COUNT_W'(regs_front_channel_i[ch].rearm_timeout) &&
-      !(below_rearm_i && !loss_i) |-> next_recover_i);
+      sample && !seed_i && timeout_due && !(below_rearm_i && !loss_i) |-> next_recover_i);
 
     assert_rearm_from_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -343,6 +441,17 @@ module cm_front_checker
     cover_recover_rearm :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
       sample && !seed_i && recover_i && next_armed_i);
+
+    cover_step_edge :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && step_edge);
+
+    cover_step_edge_loss :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && step_edge && loss_i);
+
+    // A timeout written during the wait below the samples already waited
+    cover_timeout_passed :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && !seed_i && wait_rearm_i && timeout != '0 && wait_position > {1'b0, timeout});
   end
 
   /* verilator lint_on SYNCASYNCNET */
@@ -376,6 +485,7 @@ bind cm_front cm_front_checker u_cm_front_checker (
     .seeded_i              (seeded_q),
     .active_i              (active2_q),
     .frozen_i              (frozen),
+    .rising_i              (rising),
     .loss_i                (loss),
     .dead_i                (state_cur == STATE_DEAD),
     .wait_rearm_i          (state_cur == STATE_WAIT_REARM),
