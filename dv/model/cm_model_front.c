@@ -237,7 +237,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   int64_t n = chan->n;
   cmm_sample_t *sample = &chan->history[n & (CMM_HISTORY - 1)];
   int32_t s = cfg->polarity ? 16383 - code : code;
-  int32_t y, lagged, deriv;
+  int32_t y, lagged, deriv, previous, step_size;
   int frozen = 0;
   int loss;
   int next   = chan->state;
@@ -247,6 +247,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
     chan->baseline   = 256 * (int64_t)s;
     chan->seed_s     = s;
     chan->deriv_prev = 0;
+    chan->step_prev  = 0;
     chan->unfrozen   = 0;
     chan->state      = CMM_START;
     chan->attempt    = 0;
@@ -260,13 +261,22 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
 
   y = s - (int32_t)(chan->baseline >> 8);
 
-  // Lagged derivative
+  // Lagged derivative and step
   lagged = n - cfg->deriv_lag >= 0
                ? chan->history[(n - cfg->deriv_lag) & (CMM_HISTORY - 1)].s
                : chan->seed_s;
-  deriv = s - lagged;
-  sample->rising = deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold;
+  previous  = n >= 1 ? chan->history[(n - 1) & (CMM_HISTORY - 1)].s : chan->seed_s;
+  deriv     = s - lagged;
+  step_size = s - previous;
+
+  // Rising edge: the derivative crosses PU_THR, or, with the derivative still
+  // at or above it from the pulse before, the step does
+  sample->rising =
+      (deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold) ||
+      (chan->deriv_prev >= cfg->pileup_threshold && step_size >= cfg->pileup_threshold &&
+       chan->step_prev < cfg->pileup_threshold);
   chan->deriv_prev = deriv;
+  chan->step_prev  = step_size;
 
   // Dead-period losses: every rising edge but the pulse's own
   loss = 0;

@@ -126,6 +126,7 @@ typedef struct {
   int     own_pending;
   int32_t seed_s;
   int32_t deriv_prev;
+  int32_t step_prev;
   uint16_t seq;
 
   // Pulse whose gate is still open
