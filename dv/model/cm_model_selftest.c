@@ -119,6 +119,11 @@ int main(void) {
   case_round_robin();
   case_sync();
   case_trigger_states();
+  case_front_pair_offsets();
+  case_front_step_threshold();
+  case_front_zero_threshold();
+  case_front_seed();
+  case_front_timeout_write();
   case_banks();
   case_bank_transfers();
   case_class_registers();

@@ -89,6 +89,13 @@ void case_gain_commands(void);
 void case_gain_pulses(void);
 void case_gain_load_edge(void);
 
+// Rising edges and the re-arm timeout
+void case_front_pair_offsets(void);
+void case_front_step_threshold(void);
+void case_front_zero_threshold(void);
+void case_front_seed(void);
+void case_front_timeout_write(void);
+
 // Waveform request fates
 void case_wave_fates(void);
 

@@ -12,7 +12,8 @@ from pathlib import Path
 SOURCES = ["dv/model/cm_model_selftest.c", "dv/model/cm_model_selftest_engine.c",
            "dv/model/cm_model_selftest_tree.c", "dv/model/cm_model_selftest_msr.c",
            "dv/model/cm_model_selftest_tof.c", "dv/model/cm_model_selftest_gain.c",
-           "dv/model/cm_model_selftest_wave.c"]
+           "dv/model/cm_model_selftest_wave.c",
+           "dv/model/cm_model_selftest_front.c"]
 MODEL_LIST = "dv/model/model.f"
 
 
