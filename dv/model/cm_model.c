@@ -374,6 +374,21 @@ int cm_model_strobe_fine(int ch, int64_t edge, int *fine) {
   return 0;
 }
 
+int cm_model_strobe_close(int ch, int64_t edge) {
+  int index;
+
+  if (ch < 0 || ch >= CMM_CHANNELS) {
+    return 0;
+  }
+  for (index = 0; index < FINE_HISTORY && index < model.fine_count[ch]; index++) {
+    const fine_entry_t *entry = &model.fines[ch][index];
+    if (entry->edge == edge) {
+      return entry->close_edges;
+    }
+  }
+  return 0;
+}
+
 uint32_t cm_model_hist_bin(int bin) {
   return bin >= 0 && bin < CMM_HIST_BINS ? model.hist[bin] : 0;
 }
@@ -411,6 +426,7 @@ uint32_t cm_model_counter(int ch, int which) {
     case 3:  return chan->underruns;
     case 4:  return chan->crossings_before;
     case 5:  return chan->crossings_after;
+    case 6:  return chan->step_losses;
     default: return 0;
   }
 }

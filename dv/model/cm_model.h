@@ -105,6 +105,11 @@ int64_t cm_model_last_decide(void);
 // not yet due.
 int cm_model_strobe_fine(int ch, int64_t edge, int *fine);
 
+// 1 when the pulse whose strobe the model releases on channel `ch` at edge
+// `edge` has two rising edges fewer than LAG samples apart in its long gate,
+// else 0. The same 64 strobes a channel are kept as for the fine field.
+int cm_model_strobe_close(int ch, int64_t edge);
+
 // Expected value of a histogram bin over every record routed to it so far
 // (assuming no histogram drop).
 uint32_t cm_model_hist_bin(int bin);
@@ -121,8 +126,14 @@ void cm_model_hist_preset(int bin, uint32_t count);
 
 // Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
 // 3 underruns, 4 pulses whose CFD crossing sample is at or before the trigger
-// sample, 5 pulses whose crossing sample is after it.
+// sample, 5 pulses whose crossing sample is after it, 6 counted losses at
+// rising edges that only the step rule finds (not cleared by a counter write).
 uint32_t cm_model_counter(int ch, int which);
+
+// Next trigger (*kind 0) or counted dead-time loss (*kind 1) of channel ch,
+// in sample order, with the port edge of its sample. Returns 0 when none is
+// left. Every trigger and every loss counted in CH_LOSSES is listed.
+int cm_model_next_front_event(int ch, int64_t *port_edge, int *kind);
 
 // Next waveform entry in record order, as 32-bit halves of its 64-bit words
 // (at most 66 words, 132 halves). *count is the number of 64-bit words.

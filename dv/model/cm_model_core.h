@@ -87,6 +87,7 @@ typedef struct {
 typedef struct {
   int64_t edge;
   int     fine;
+  int     close_edges;
 } fine_entry_t;
 
 typedef struct {

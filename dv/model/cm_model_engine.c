@@ -139,8 +139,9 @@ static int issue(const cmm_pulse_t *held, int64_t edge) {
       model.last_release = record.release;
     }
     entry = &model.fines[record.channel][model.fine_count[record.channel]++ % FINE_HISTORY];
-    entry->edge = record.release;
-    entry->fine = record.fine;
+    entry->edge        = record.release;
+    entry->fine        = record.fine;
+    entry->close_edges = pulse->close_edges;
   }
   model.last_decide = record.decide;
 

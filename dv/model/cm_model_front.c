@@ -49,6 +49,9 @@ static int run_applies(int64_t edge) {
 void cmm_front_reset(void) {
   int ch;
 
+  for (ch = 0; ch < CMM_CHANNELS; ch++) {
+    free(cmm_front.events[ch].items);
+  }
   memset(&cmm_front, 0, sizeof(cmm_front));
   cmm_front.run_start = CMM_NEVER;
   cmm_front.run_stop  = CMM_NEVER;
@@ -84,6 +87,42 @@ int cmm_front_busy(void) {
     }
   }
   return 0;
+}
+
+// ============================================================================
+// Triggers and counted losses
+// ============================================================================
+static void event_push(int ch, int64_t port, int kind) {
+  cmm_front_events_t *list = &cmm_front.events[ch];
+
+  if (list->head > 0 && list->head == list->count) {
+    list->head  = 0;
+    list->count = 0;
+  }
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 256;
+    list->items = (cmm_front_event_t *)realloc(list->items,
+                                               (size_t)list->capacity * sizeof(cmm_front_event_t));
+  }
+  list->items[list->count].port = port;
+  list->items[list->count].kind = kind;
+  list->count++;
+}
+
+int cm_model_next_front_event(int ch, int64_t *port_edge, int *kind) {
+  cmm_front_events_t *list;
+
+  if (ch < 0 || ch >= CMM_CHANNELS) {
+    return 0;
+  }
+  list = &cmm_front.events[ch];
+  if (list->head == list->count) {
+    return 0;
+  }
+  *port_edge = list->items[list->head].port;
+  *kind      = list->items[list->head].kind;
+  list->head++;
+  return 1;
 }
 
 // ============================================================================
@@ -128,7 +167,8 @@ static void finish_pulse(int ch) {
   int64_t sum_short = 0, sum_long = 0, sum_tail1 = 0, sum_tail2 = 0;
   int64_t peak = INT64_MIN;
   int64_t m, m10 = -1, m90 = -1, mc = -1;
-  int saturated = 0, underrun = 0, rising = 0, flags;
+  int saturated = 0, underrun = 0, rising = 0, close_edges = 0, flags;
+  int64_t last_rising = -1;
   uint64_t ts;
 
   // Gate sums and marks
@@ -149,6 +189,12 @@ static void finish_pulse(int ch) {
     saturated |= sample->saturated;
     underrun  |= sample->repeated;
     rising    += sample->rising;
+    if (sample->rising) {
+      if (last_rising >= 0 && m - last_rising < cfg->deriv_lag) {
+        close_edges = 1;
+      }
+      last_rising = m;
+    }
   }
 
   // Peak
@@ -185,6 +231,7 @@ static void finish_pulse(int ch) {
   pulse.features[5] = (int32_t)(m90 - m10);
   pulse.energy_shift  = cfg->energy_shift;
   pulse.energy_offset = cfg->energy_offset;
+  pulse.close_edges   = close_edges;
 
   // CFD fraction and time base
   ts = cmm_timestamp(chan->open_port);
@@ -238,6 +285,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   cmm_sample_t *sample = &chan->history[n & (CMM_HISTORY - 1)];
   int32_t s = cfg->polarity ? 16383 - code : code;
   int32_t y, lagged, deriv, previous, step_size;
+  int by_deriv, by_step;
   int frozen = 0;
   int loss;
   int next   = chan->state;
@@ -271,10 +319,11 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
 
   // Rising edge: the derivative crosses PU_THR, or, with the derivative still
   // at or above it from the pulse before, the step does
-  sample->rising =
-      (deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold) ||
-      (chan->deriv_prev >= cfg->pileup_threshold && step_size >= cfg->pileup_threshold &&
-       chan->step_prev < cfg->pileup_threshold);
+  by_deriv = deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold;
+  by_step  = chan->deriv_prev >= cfg->pileup_threshold && step_size >= cfg->pileup_threshold &&
+             chan->step_prev < cfg->pileup_threshold;
+  sample->rising    = (uint8_t)(by_deriv || by_step);
+  sample->step_only = (uint8_t)(by_step && !by_deriv);
   chan->deriv_prev = deriv;
   chan->step_prev  = step_size;
 
@@ -289,6 +338,8 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
       chan->attempt = 0;
       if (run_applies(slot)) {
         chan->losses++;
+        chan->step_losses += sample->step_only;
+        event_push(ch, port, 1);
       }
     }
   }
@@ -317,6 +368,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
         chan->open_baseline = (int)(chan->baseline >> 8);
         chan->open_seq     = chan->seq++;
         chan->triggers++;
+        event_push(ch, port, 0);
 
         // The own edge may already lie between gate start and trigger
         chan->own_pending = 1;

@@ -85,6 +85,7 @@ typedef struct {
   uint8_t saturated;
   uint8_t repeated;
   uint8_t rising;
+  uint8_t step_only;
 } cmm_sample_t;
 
 typedef struct {
@@ -101,6 +102,7 @@ typedef struct {
   int64_t hold_edge;
   int     energy_shift;
   int     energy_offset;
+  int     close_edges;
 } cmm_pulse_t;
 
 typedef struct {
@@ -148,6 +150,7 @@ typedef struct {
   uint32_t crossings_before;
   uint32_t crossings_after;
   uint32_t losses;
+  uint32_t step_losses;
   uint32_t overruns;
   uint32_t underruns;
 
@@ -163,12 +166,25 @@ typedef struct {
 } cmm_sync_load_t;
 
 typedef struct {
+  int64_t port;
+  int     kind;
+} cmm_front_event_t;
+
+typedef struct {
+  cmm_front_event_t *items;
+  int                head;
+  int                count;
+  int                capacity;
+} cmm_front_events_t;
+
+typedef struct {
   int64_t run_start;
   int64_t run_stop;
   cmm_cfg_t cfg[CMM_CHANNELS];
   cmm_channel_t chan[CMM_CHANNELS];
   cmm_sync_load_t sync[CMM_SYNC_DEPTH];
   int sync_count;
+  cmm_front_events_t events[CMM_CHANNELS];
 } cmm_front_t;
 
 extern cmm_front_t cmm_front;
