@@ -63,11 +63,15 @@ typedef struct {
   int     pileup;
   int     class_id;
   int64_t stamp;
+  int     listed_triggers;
+  int     listed_losses;
+  int64_t listed_trigger_edge;
 } outcome_t;
 
 static void run(int64_t last, outcome_t *outcome) {
   uint32_t words[10];
-  int64_t  edge, hold, issue;
+  int64_t  edge, hold, issue, port;
+  int      kind;
 
   for (edge = 1; edge <= last; edge++) {
     feed(edge);
@@ -75,6 +79,17 @@ static void run(int64_t last, outcome_t *outcome) {
   memset(outcome, 0, sizeof(*outcome));
   outcome->triggers = (int)cm_model_counter(0, 0);
   outcome->losses   = (int)cm_model_counter(0, 1);
+  outcome->listed_trigger_edge = -1;
+  while (cm_model_next_front_event(0, &port, &kind)) {
+    if (kind == 0) {
+      if (outcome->listed_triggers == 0) {
+        outcome->listed_trigger_edge = port;
+      }
+      outcome->listed_triggers++;
+    } else {
+      outcome->listed_losses++;
+    }
+  }
   while (cm_model_next_record(words, &hold, &issue)) {
     if (outcome->records == 0) {
       outcome->pileup   = (field21(word64(words, 4), 21) >> 1) & 1;
@@ -98,6 +113,12 @@ static void expect_edges(const char *label, const outcome_t *outcome, int edges)
   CHECK_EQ(name, outcome->stamp, 2 * FIRST + 1);
   snprintf(name, sizeof(name), "%s: losses", label);
   CHECK_EQ(name, outcome->losses, edges - 1);
+  snprintf(name, sizeof(name), "%s: listed triggers", label);
+  CHECK_EQ(name, outcome->listed_triggers, 1);
+  snprintf(name, sizeof(name), "%s: listed trigger edge", label);
+  CHECK_EQ(name, outcome->listed_trigger_edge, 2 * FIRST + 1);
+  snprintf(name, sizeof(name), "%s: listed losses", label);
+  CHECK_EQ(name, outcome->listed_losses, edges - 1);
   snprintf(name, sizeof(name), "%s: pile-up flag", label);
   CHECK_EQ(name, outcome->pileup, edges >= 2);
   snprintf(name, sizeof(name), "%s: pile-up class", label);
@@ -116,6 +137,7 @@ void case_front_pair_offsets(void) {
   static const int lags[3] = {1, 4, 8};
   outcome_t outcome;
   char      label[64];
+  char      name[96];
   int       index, offset;
 
   for (index = 0; index < 3; index++) {
@@ -128,6 +150,10 @@ void case_front_pair_offsets(void) {
       run(2400, &outcome);
       snprintf(label, sizeof(label), "LAG %d, second pulse at +%d", lag, offset);
       expect_edges(label, &outcome, offset == 1 ? 1 : 2);
+      snprintf(name, sizeof(name), "%s: losses by the step rule alone", label);
+      CHECK_EQ(name, cm_model_counter(0, 6), offset >= 2 && offset <= lag);
+      snprintf(name, sizeof(name), "%s: edges closer than LAG", label);
+      CHECK_EQ(name, cm_model_strobe_close(0, 2 * FIRST + 1 + 1024), offset >= 2 && offset < lag);
     }
   }
 }
