@@ -122,6 +122,7 @@ int main(void) {
   case_front_pair_offsets();
   case_front_step_threshold();
   case_front_zero_threshold();
+  case_front_hidden();
   case_front_seed();
   case_front_timeout_write();
   case_banks();

@@ -93,6 +93,7 @@ void case_gain_load_edge(void);
 void case_front_pair_offsets(void);
 void case_front_step_threshold(void);
 void case_front_zero_threshold(void);
+void case_front_hidden(void);
 void case_front_seed(void);
 void case_front_timeout_write(void);
 

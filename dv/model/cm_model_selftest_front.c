@@ -235,6 +235,30 @@ void case_front_zero_threshold(void) {
 }
 
 // ============================================================================
+// Pulse on a steep fall
+// ============================================================================
+// A pulse of 600 codes two samples after one of 3,000 that halves every
+// sample: its first step is 2,350 - 2,500 and d falls on, so neither rule
+// finds an edge, and the second pulse is neither a loss nor pile-up.
+void case_front_hidden(void) {
+  static const int first[8]  = {3000, 1500, 750, 375, 190, 95, 50, 25};
+  static const int second[6] = {600, 300, 150, 75, 40, 20};
+  outcome_t outcome;
+  int       index;
+
+  flat();
+  for (index = 0; index < 8; index++) {
+    box(FIRST + index, first[index], 1);
+  }
+  for (index = 0; index < 6; index++) {
+    box(FIRST + 2 + index, second[index], 1);
+  }
+  start(2, 100, 0x08401008);
+  run(2400, &outcome);
+  expect_edges("pulse on a steep fall", &outcome, 1);
+}
+
+// ============================================================================
 // Seed
 // ============================================================================
 // LAG 8, PRE 16. A pulse on samples 1 .. 5 has d[1] = 200 against the seed
