@@ -14,6 +14,7 @@
   logic   [NUM_CHANNELS-1:0] port_strobes_q [NUM_CLASSES];
   bit                        port_watch;
   longint                    port_strobe_edges[NUM_CHANNELS][$];
+  int                        port_strobe_classes[NUM_CHANNELS][$];
 
   always @(posedge cm_tb.clk) begin
     port_strobes_q[CLASS_GAMMA]     <= cm_tb.decision_gamma;
@@ -29,7 +30,10 @@
       if (port_watch && !tb_in_reset) begin
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (port_strobes_q[c][ch] === 1'b1) port_strobe_edges[ch].push_back(tb_edge);
+            if (port_strobes_q[c][ch] === 1'b1) begin
+              port_strobe_edges[ch].push_back(tb_edge);
+              port_strobe_classes[ch].push_back(c);
+            end
           end
         end
       end
@@ -38,17 +42,26 @@
 
   task automatic port_watch_start();
     foreach (port_strobe_edges[ch]) port_strobe_edges[ch].delete();
+    foreach (port_strobe_classes[ch]) port_strobe_classes[ch].delete();
     port_watch = 1'b1;
   endtask
 
   // ==========================================================================
   // Generated pulses against triggers and counted losses
   // ==========================================================================
-  // A pulse starting within ACCOUNT_CLOSE samples of the one before it can
-  // share that pulse's rising edge (section 5.5 then sees one edge), so it
-  // may be neither a trigger nor a loss. Such pulses are counted apart as
-  // merged and are the only tolerance. A trigger belongs to a pulse when its
-  // sample lies within ACCOUNT_WINDOW edges after the pulse's start.
+  // Every generated pulse is a trigger, a counted loss, or a pulse whose rise
+  // runs together with the rise of the pulse before (no step below PU_THR
+  // between them, Comrie-PSD Interface Specification, section 5.5), which
+  // shares that pulse's rising edge. Triggers and losses come from the model's
+  // list, each placed on the first pulse that starts at most ACCOUNT_WINDOW
+  // edges before it. The block's strobes and counters must agree with that
+  // list. ACCOUNT_CLOSE only sorts pulses for the printed counts.
+  //
+  // A pulse that starts on the steep fall of a larger one, a few samples
+  // after it, can have no rising edge under either rule of section 5.5,
+  // because the fall cancels its rise in both d and e. Such a pulse is
+  // counted apart as hidden, and only when the rule, worked on the codes
+  // sent, finds no edge in its first ACCOUNT_WINDOW / 2 samples.
   localparam int ACCOUNT_CLOSE  = 8;
   localparam int ACCOUNT_WINDOW = 10;
 
@@ -60,6 +73,7 @@
     int steps;
     int losses;
     int merged;
+    int hidden;
     int spurious;
   } account_t;
 
@@ -70,6 +84,8 @@
 
   int     outcome_wanted[NUM_CHANNELS][$];
   real    step_starts   [NUM_CHANNELS][$];
+  int     pileup_thresholds[NUM_CHANNELS];
+  int     deriv_lags[NUM_CHANNELS];
   int     exact_threshold;
 
   // Trigger sample of a strobe checked on the codes sent, with a flat
@@ -92,13 +108,65 @@
     end
   endfunction
 
+  // A pulse starting at t first reaches generator sample floor(t) + 1. The
+  // rises run together when every step from the sample after the earlier
+  // pulse's first one up to the later pulse's first one is at least PU_THR.
+  function automatic bit rises_together(int ch, real earlier, real later);
+    longint first;
+    longint last;
+    first = longint'($rtoi(earlier)) + 1;
+    last  = longint'($rtoi(later)) + 1;
+    for (longint index = first + 1; index <= last; index++) begin
+      if (index < 1 || index >= longint'(cm_tb.u_adc.codes[ch].size())) return 1'b0;
+      if (cm_tb.u_adc.codes[ch][index] - cm_tb.u_adc.codes[ch][index - 1] < pileup_thresholds[ch]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Rising edge of section 5.5 at generator sample n, from the codes sent
+  // (polarity 0, far enough from the seed that no sample before it is used)
+  function automatic bit rising_edge(int ch, longint n);
+    longint lag;
+    int threshold;
+    int deriv_now;
+    int deriv_before;
+    int step_now;
+    int step_before;
+    lag       = longint'(deriv_lags[ch]);
+    threshold = pileup_thresholds[ch];
+    if (n - 1 - lag < 0 || n >= longint'(cm_tb.u_adc.codes[ch].size())) return 1'b0;
+    deriv_now    = cm_tb.u_adc.codes[ch][n] - cm_tb.u_adc.codes[ch][n - lag];
+    deriv_before = cm_tb.u_adc.codes[ch][n - 1] - cm_tb.u_adc.codes[ch][n - 1 - lag];
+    step_now     = cm_tb.u_adc.codes[ch][n] - cm_tb.u_adc.codes[ch][n - 1];
+    step_before  = cm_tb.u_adc.codes[ch][n - 1] - cm_tb.u_adc.codes[ch][n - 2];
+    return (deriv_now >= threshold && deriv_before < threshold)
+           || (deriv_before >= threshold && step_now >= threshold && step_before < threshold);
+  endfunction
+
+  function automatic bit edge_after(int ch, real start);
+    longint first;
+    longint reach;
+    first = longint'($rtoi(start)) + 1;
+    reach = longint'(ACCOUNT_WINDOW) / 2;
+    for (longint n = first; n < first + reach; n++) begin
+      if (rising_edge(ch, n)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic account_channel(input int ch, input string label, input bit exact,
                                  output account_t account);
     real    starts[$];
     bit     is_step[$];
     int     index_of[$];
     longint triggers[$];
-    int     next;
+    longint losses[$];
+    int     next_trigger;
+    int     next_loss;
+    longint port_edge;
+    int     kind;
     int unsigned value;
 
     account = '{default: 0};
@@ -118,27 +186,56 @@
       is_step.insert(at, 1'b1);
       index_of.insert(at, -1);
     end
-    for (int index = 0; index < port_strobe_edges[ch].size(); index++) begin
-      triggers.push_back(port_strobe_edges[ch][index] - longint'(latency));
+
+    // Model list against the block's strobes
+    while (cm_model_next_front_event(ch, port_edge, kind) != 0) begin
+      if (kind == 0) triggers.push_back(port_edge);
+      else losses.push_back(port_edge);
     end
     account.triggers = triggers.size();
+    if (port_strobe_edges[ch].size() != triggers.size()) begin
+      tb_error($sformatf("%s: channel %0d: %0d strobes, the model lists %0d triggers", label, ch,
+                         port_strobe_edges[ch].size(), triggers.size()));
+    end else begin
+      foreach (triggers[index]) begin
+        if (port_strobe_edges[ch][index] - longint'(latency) != triggers[index]) begin
+          tb_error($sformatf("%s: channel %0d strobe %0d at edge %0d, model trigger at %0d + L",
+                             label, ch, index, port_strobe_edges[ch][index], triggers[index]));
+        end
+      end
+    end
 
-    next = 0;
+    next_trigger = 0;
+    next_loss    = 0;
     foreach (starts[at]) begin
-      real    edge_start;
-      bit     close;
-      bit     hit;
-      int     wanted;
+      real edge_start;
+      bit  close;
+      bit  hit;
+      bit  lost;
+      bit  together;
+      bit  hidden;
+      int  wanted;
       edge_start = real'(cm_tb.u_adc.first_edge[ch]) + 2.0 * starts[at];
       close = at > 0 && starts[at] - starts[at - 1] < real'(ACCOUNT_CLOSE);
-      while (next < triggers.size() && real'(triggers[next]) < edge_start) begin
+      while (next_trigger < triggers.size() && real'(triggers[next_trigger]) < edge_start) begin
         account.spurious++;
         tb_error($sformatf("%s: channel %0d trigger at edge %0d belongs to no generated pulse",
-                           label, ch, triggers[next]));
-        next++;
+                           label, ch, triggers[next_trigger]));
+        next_trigger++;
       end
-      hit = next < triggers.size() && real'(triggers[next]) <= edge_start + ACCOUNT_WINDOW;
-      if (hit && exact) check_trigger_sample(ch, triggers[next], 1000, label);
+      while (next_loss < losses.size() && real'(losses[next_loss]) < edge_start) begin
+        account.spurious++;
+        tb_error($sformatf("%s: channel %0d loss at edge %0d belongs to no generated pulse",
+                           label, ch, losses[next_loss]));
+        next_loss++;
+      end
+      hit = next_trigger < triggers.size()
+            && real'(triggers[next_trigger]) <= edge_start + ACCOUNT_WINDOW;
+      lost = !hit && !is_step[at] && next_loss < losses.size()
+             && real'(losses[next_loss]) <= edge_start + ACCOUNT_WINDOW;
+      together = !hit && !lost && at > 0 && rises_together(ch, starts[at - 1], starts[at]);
+      hidden   = !hit && !lost && !together && !edge_after(ch, starts[at]);
+      if (hit && exact) check_trigger_sample(ch, triggers[next_trigger], 1000, label);
       if (is_step[at]) begin
         if (!hit) tb_error($sformatf("%s: channel %0d DC step at sample %0.1f did not trigger",
                                      label, ch, starts[at]));
@@ -147,46 +244,50 @@
         account.pulses++;
         if (close) account.close++;
         if (hit) account.matched++;
+        else if (lost) account.losses++;
+        else if (together) account.merged++;
+        else if (hidden) account.hidden++;
+        else begin
+          account.spurious++;
+          tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f is no trigger, no counted loss and does not rise with the pulse before",
+                             label, ch, index_of[at], starts[at]));
+        end
         wanted = index_of[at] < outcome_wanted[ch].size() ? outcome_wanted[ch][index_of[at]] : OUTCOME_FREE;
         if (wanted == OUTCOME_TRIGGER && !hit) begin
           tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f did not trigger", label, ch,
                              index_of[at], starts[at]));
         end
-        if (wanted == OUTCOME_LOSS && hit) begin
-          tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f triggered, a loss was expected",
+        if (wanted == OUTCOME_LOSS && !lost) begin
+          tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f is not a counted loss",
                              label, ch, index_of[at], starts[at]));
         end
-        if (!hit && close) account.merged++;
       end
-      if (hit) next++;
+      if (hit) next_trigger++;
+      if (lost) next_loss++;
     end
-    while (next < triggers.size()) begin
+    while (next_trigger < triggers.size()) begin
       account.spurious++;
       tb_error($sformatf("%s: channel %0d trigger at edge %0d after every generated pulse", label,
-                         ch, triggers[next]));
-      next++;
+                         ch, triggers[next_trigger]));
+      next_trigger++;
+    end
+    while (next_loss < losses.size()) begin
+      account.spurious++;
+      tb_error($sformatf("%s: channel %0d loss at edge %0d after every generated pulse", label,
+                         ch, losses[next_loss]));
+      next_loss++;
     end
 
-    // Unmatched close pulses may be merged, every other one must be a loss
+    // Counters against the model's list
     cm_tb.u_apb.read_ok(ch_reg(ch, CH_LOSSES), value);
-    account.losses = int'(value);
-    begin
-      int unmatched;
-      int unmatched_far;
-      unmatched     = account.pulses - account.matched;
-      unmatched_far = unmatched - account.merged;
-      if (account.losses < unmatched_far || account.losses > unmatched) begin
-        tb_error($sformatf("%s: channel %0d: %0d pulses, %0d triggered, CH_LOSSES %0d, but %0d pulses did not trigger (%0d of them close)",
-                           label, ch, account.pulses, account.matched, account.losses, unmatched,
-                           account.merged));
-      end
-      account.merged = unmatched - account.losses;
-      if (account.merged < 0) account.merged = 0;
+    if (int'(value) != losses.size()) begin
+      tb_error($sformatf("%s: channel %0d CH_LOSSES %0d, the model lists %0d losses", label, ch,
+                         value, losses.size()));
     end
     cm_tb.u_apb.read_ok(ch_reg(ch, CH_TRIGGERS), value);
     if (int'(value) != account.triggers) begin
-      tb_error($sformatf("%s: channel %0d CH_TRIGGERS %0d, %0d strobes seen", label, ch, value,
-                         account.triggers));
+      tb_error($sformatf("%s: channel %0d CH_TRIGGERS %0d, the model lists %0d triggers", label,
+                         ch, value, account.triggers));
     end
   endtask
 
@@ -198,9 +299,9 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (!mask[ch]) continue;
       account_channel(ch, label, exact, account);
-      $display("ACCOUNT %s channel %2d: %0d pulses generated, %0d triggers (%0d on pulses, %0d on steps), %0d losses, %0d close, %0d merged, %0d unexplained triggers",
+      $display("ACCOUNT %s channel %2d: %0d pulses generated, %0d triggers (%0d on pulses, %0d on steps), %0d losses, %0d rising with the pulse before, %0d hidden, %0d close, %0d unexplained",
                label, ch, account.pulses, account.triggers, account.matched, account.steps,
-               account.losses, account.close, account.merged, account.spurious);
+               account.losses, account.merged, account.hidden, account.close, account.spurious);
       total.pulses   += account.pulses;
       total.triggers += account.triggers;
       total.matched  += account.matched;
@@ -208,14 +309,17 @@
       total.losses   += account.losses;
       total.close    += account.close;
       total.merged   += account.merged;
+      total.hidden   += account.hidden;
       total.spurious += account.spurious;
     end
-    $display("ACCOUNT %s total: %0d pulses generated = %0d triggered + %0d counted losses + %0d merged; %0d close pulses, %0d triggers on steps, %0d unexplained triggers",
-             label, total.pulses, total.matched, total.losses, total.merged, total.close,
-             total.steps, total.spurious);
-    if (total.matched + total.losses + total.merged != total.pulses) begin
-      tb_error($sformatf("%s: %0d pulses but %0d triggered, %0d lost and %0d merged", label,
-                         total.pulses, total.matched, total.losses, total.merged));
+    $display("ACCOUNT %s total: %0d pulses generated = %0d triggered + %0d counted losses + %0d rising with the pulse before + %0d hidden; %0d close pulses, %0d triggers on steps, %0d unexplained",
+             label, total.pulses, total.matched, total.losses, total.merged, total.hidden,
+             total.close, total.steps, total.spurious);
+    if (total.matched + total.losses + total.merged + total.hidden != total.pulses
+        || total.spurious != 0) begin
+      tb_error($sformatf("%s: %0d pulses but %0d triggered, %0d lost, %0d rising with the pulse before, %0d hidden and %0d unexplained",
+                         label, total.pulses, total.matched, total.losses, total.merged,
+                         total.hidden, total.spurious));
     end
     if (total.pulses == 0) tb_error($sformatf("%s: no pulse generated", label));
   endtask
@@ -227,6 +331,7 @@
                                input int pileup, input int rearm_timeout);
     cm_tb.u_apb.write(ch_reg(ch, CH_TRIGGER), threshold | (rearm << 16));
     cm_tb.u_apb.write(ch_reg(ch, CH_PILEUP), pileup);
+    pileup_thresholds[ch] = pileup;
     cm_tb.u_apb.write(ch_reg(ch, CH_DEAD_TIME), rearm_timeout << 16);
   endtask
 
@@ -235,6 +340,8 @@
     foreach (step_starts[ch]) step_starts[ch].delete();
     foreach (cm_tb.u_adc.codes[ch]) cm_tb.u_adc.codes[ch].delete();
     cm_tb.u_adc.log_codes = 1'b1;
+    foreach (pileup_thresholds[ch]) pileup_thresholds[ch] = 100;
+    foreach (deriv_lags[ch]) deriv_lags[ch] = 2;
     exact_threshold = 100;
   endtask
 
@@ -366,7 +473,6 @@
     pg_set(-1, "amp_min", 1000.0);
     pg_set(-1, "amp_max", 4000.0);
     front_begin();
-    cm_tb.u_adc.log_codes = 1'b0;
     cm_tb.u_adc.set_phase(16'(prng_next(prng)));
     cm_tb.u_adc.start();
     enable_channels('1);
