@@ -80,6 +80,7 @@ module cm_tb_test
   endtask
 
   `include "cm_tb_test_front.svh"
+  `include "cm_tb_test_front_close.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
@@ -192,6 +193,8 @@ module cm_tb_test
     TEST_GAIN_SWAP_ADJACENT,
     TEST_GAIN_REGISTERS,
     TEST_GAIN_RESET,
+    TEST_REARM_TIMEOUT_MIDWAIT,
+    TEST_PILEUP_CLOSE_PAIR,
     TEST_NONE
   } test_e;
 
@@ -272,6 +275,8 @@ module cm_tb_test
       "gain_swap_adjacent":       return TEST_GAIN_SWAP_ADJACENT;
       "gain_registers":           return TEST_GAIN_REGISTERS;
       "gain_reset":               return TEST_GAIN_RESET;
+      "rearm_timeout_midwait":    return TEST_REARM_TIMEOUT_MIDWAIT;
+      "pileup_close_pair":        return TEST_PILEUP_CLOSE_PAIR;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -421,6 +426,18 @@ module cm_tb_test
     wait (run_test == TEST_LOSS_ACCOUNTING);
     cm_tb.cycle_budget = 200000 + longint'(run_microseconds) * 600;
     loss_accounting(run_microseconds);
+    run_done = 1'b1;
+  end
+
+  initial begin : p_rearm_timeout_midwait
+    wait (run_test == TEST_REARM_TIMEOUT_MIDWAIT);
+    rearm_timeout_midwait();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_pileup_close_pair
+    wait (run_test == TEST_PILEUP_CLOSE_PAIR);
+    pileup_close_pair();
     run_done = 1'b1;
   end
 
