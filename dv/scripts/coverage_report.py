@@ -39,7 +39,7 @@ COVER_FILES = ("dv/tb/cm_tb_cover.sv", "dv/tb/cm_tb_cover_tof.sv", "dv/tb/cm_tb_
 COVER_GROUPS = ("cg_class", "cg_release", "cg_node", "cg_ratio", "cg_trees", "cg_ring_wrap",
                 "cg_drops", "cg_irq", "cg_timestamp", "cg_swap", "cg_disarm", "cg_multiclass",
                 "cg_msr", "cg_msr_taps", "cg_tof", "cg_gain_window", "cg_gain_step", "cg_gain_refusal",
-                "cg_gain_command")
+                "cg_gain_command", "cg_front")
 
 
 # ============================================================================

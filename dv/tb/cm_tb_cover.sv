@@ -23,6 +23,10 @@ module cm_tb_cover
   localparam int DROP_LOSS       = 7;
   localparam int DROP_NONE       = -1;
 
+  // Step-rule events of cg_front
+  localparam int FRONT_STEP_LOSS  = 0;
+  localparam int FRONT_CLOSE_PAIR = 1;
+
   // Analyzer events of cg_msr
   localparam int MSR_COVER_SAME_EDGE       = 0;
   localparam int MSR_COVER_RA_63           = 1;
@@ -48,6 +52,13 @@ module cm_tb_cover
       bins saturated = {CLASS_SATURATED};
     }
     class_on_channel: cross cp_channel, cp_class;
+  endgroup
+
+  covergroup cg_front with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins step_rule_loss    = {FRONT_STEP_LOSS};
+      bins close_pair_pileup = {FRONT_CLOSE_PAIR};
+    }
   endgroup
 
   covergroup cg_release with function sample (int unsigned channels);
@@ -215,6 +226,32 @@ module cm_tb_cover
   cg_disarm    u_disarm = new;
   cg_multiclass u_multiclass = new;
   cg_msr       u_msr = new;
+  cg_front     u_front = new;
+
+  // ==========================================================================
+  // Rising edges of the step rule
+  // ==========================================================================
+  // A counted loss whose rising edge only the step rule finds, seen once the
+  // channel's CH_LOSSES reads non-zero, and a pile-up strobe whose pulse has
+  // two rising edges fewer than LAG samples apart in its long gate. The
+  // model names the edges, and the ports show the count and the strobe.
+  logic [NUM_CHANNELS-1:0] pileup_q;
+
+  always @(posedge cm_tb.clk) pileup_q <= cm_tb.decision_pileup;
+
+  initial begin
+    forever begin
+      @(posedge cm_tb.clk);
+      #(AT_CHECK + 2);
+      if (!tb_in_reset && tb_edge >= 0) begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          if (pileup_q[ch] === 1'b1 && cm_model_strobe_close(ch, tb_edge) != 0) begin
+            u_front.sample(FRONT_CLOSE_PAIR);
+          end
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Decision strobes
@@ -290,6 +327,10 @@ module cm_tb_cover
     int counter;
     counter = drop_counter(addr);
     if (counter != DROP_NONE && data != 0) u_drops.sample(counter);
+    if (counter == DROP_LOSS && data != 0
+        && cm_model_counter(int'((addr - CH_BASE) / CH_STRIDE), 6) != 0) begin
+      u_front.sample(FRONT_STEP_LOSS);
+    end
     if (addr == REG_IRQ_STATUS) begin
       for (int cause = 0; cause <= IRQ_BANK_DRAINED; cause++) begin
         if (data[cause]) u_irq.sample(cause);

@@ -50,6 +50,7 @@ package cm_tb_pkg;
   import "DPI-C" function void cm_model_hist_preset(input int bin, input int unsigned count);
   import "DPI-C" function void cm_model_ratio_log(input string path);
   import "DPI-C" function int cm_model_strobe_fine(input int ch, input longint edge_k, output int fine);
+  import "DPI-C" function int cm_model_strobe_close(input int ch, input longint edge_k);
   import "DPI-C" function int cm_model_next_front_event(
     input int ch, output longint port_edge, output int kind);
 
