@@ -107,9 +107,10 @@ the same rule to the samples it receives.
 cm_front runs both channels of its pair through one four-stage pipeline,
 because their samples alternate. Stage 0 corrects the polarity, reads the
 history taps and detects the seed. Stage 1 forms the baseline difference, the
-level and the lagged derivative. Stage 2 compares the thresholds and updates
-the trigger state, the baseline tracker, the derivative edge detector, the
-peak window and the long gate. Stage 3 emits the trigger and gate-end events.
+level, the lagged derivative and the one-sample step. Stage 2 compares the
+thresholds and updates the trigger state, the baseline tracker, the
+derivative edge detector, the peak window and the long gate. Stage 3 emits
+the trigger and gate-end events.
 
 The history of the two channels is one interleaved shift register that
 shifts at every edge. It relies on the pair stream presenting a sample of
@@ -121,11 +122,26 @@ regs_front_dead_time_i, which is already the effective value of section 9.3
 of the specification.
 
 The trigger state of each channel takes three bits, for START, ARMED, DEAD,
-WAIT_REARM and RECOVER. One 12-bit counter per channel serves both timed
-states. It counts the DEAD samples down from DT - 1, and on entry to
-WAIT_REARM it is loaded with REARM_TIMEOUT and counts the WAIT_REARM samples
-down, so RECOVER follows the sample that finds it at 1. A timeout of 0 holds
-it at 0. The two-bit rising-edge count of the long gate keeps counting
+WAIT_REARM and RECOVER. One 13-bit timer per channel serves both timed
+states. It counts the DEAD samples down from DT - 1, so a dead time written
+during the dead period does not move its end. In WAIT_REARM it numbers the
+samples from 1 and is compared with REARM_TIMEOUT as read at each sample, and
+RECOVER follows the sample at which the two are equal. The timer is one bit
+wider than REARM_TIMEOUT and holds at its top, so a timeout of 0, a timeout
+written below the count of a running wait and a held count never end the
+wait.
+
+The step e[n] = s[n] - s[n - 1] is taken in stage 1 from history entry 1,
+which holds the channel's previous sample there in its true polarity, so it
+needs no tap of its own. Stage 2 compares the derivative and the step with
+PU_THR and keeps both results per channel for the next sample. A sample is a
+rising edge when the derivative rises to PU_THR, or when the step rises to
+PU_THR while the derivative of the sample before is at or above it. The
+second kind finds a pulse that starts less than LAG samples after the one
+before. The edge ages, the edge count, the own edge and the losses all take
+edges of either kind.
+
+The two-bit rising-edge count of the long gate keeps counting
 through the whole dead period. It is loaded at the trigger sample with the
 edges since the gate start, so a nonzero count means the pulse's own edge has
 passed, and every later rising edge of the dead period is a loss. The loss
@@ -1057,7 +1073,9 @@ Checker                Checks
 =====================  ========================================================
 cm_adc_checker         slot pairing, sample ages, repeats and loss pulses
 cm_front_checker       trigger rules, seed, gate ends and trigger event bound,
-                       dead-period losses, re-arm timeout
+                       rising edges of both kinds rebuilt from the sample
+                       stream, pile-up flag of each gate, dead-period losses,
+                       re-arm timeout against the value read at each sample
 cm_wbuf_checker        slot frame, 80-cycle readback, capture latency, words
 cm_feat_checker        contexts, gate start, record latency, CFD round trip,
                        rebuilt stamps and sequence numbers against the
