@@ -163,12 +163,10 @@ listed in the following table, as printed by make pnr-report. Cells are the
 standard cells after routing without fill cells, area is the standard-cell
 and macro area and slack is in picoseconds.
 
-Every block but cm_pair was laid out on this tree to the port delays of
-section 2, with the settings of section 3. The row of cm_pair, marked with an
-asterisk, is from its earlier layout, in which 375 ps was both the maximum
-and the minimum delay of every port, so its port paths were checked for hold
-with 375 ps of arrival that no driver gives. It will be laid out again to
-the constraints of section 2.
+Every block was laid out on this tree to the port delays of section 2, with
+the settings of section 3. cm_pair was laid out after the change of cm_front
+that added the rising edge of the one-sample step and the up-counting re-arm
+timer, and the other blocks hold none of that logic.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
@@ -181,7 +179,7 @@ cm_adc       6,335       0       707    18.9     585.5      85.9    1074.8      
 cm_hist      6,508       2     7,181    41.5      45.6     103.0     805.4      44.3         0    0  pass
 cm_dma      27,803       0     3,674    47.9      32.9      56.7     789.1      23.2         0    0  pass
 cm_arb      40,977       0     4,708    46.1     524.3      89.5    1060.9      29.7         0    0  pass
-cm_pair *   14,958       2     3,468    42.5     156.6      44.5     650.0      18.2         0    0  pass
+cm_pair     17,769       2     3,735    45.5     137.0      46.9     668.6      19.4         0    0  pass
 cm_fab      23,589       1     3,417    48.6     431.6      58.3     997.3      18.9         0    0  pass
 cm_msr       9,674       3     4,980    42.2     269.6      57.9     999.3      18.3         0    0  pass
 cm_tof      14,651       8     3,770    44.4     348.3      62.2     970.3      12.7         0    0  pass
@@ -196,14 +194,22 @@ space count of the waveform ring. Setup slack at WC fell in most blocks
 (cm_hist from 274.2 ps to 45.6 ps). In cm_dma, cm_hist and cm_gain the worst
 setup path ends in a chain of five to seven hold buffers, put in for a short
 path into the same register, and in cm_dma and cm_hist that setup path
-starts at an input port.
+starts at an input port. The worst setup path of cm_pair runs from stage 1
+of cm_front into the pulse context of cm_feat and passes through a chain of
+eight hold buffers on the way. Its worst hold path at BC is the shift of one
+entry of the sample history of cm_front into the next.
+
+cm_pair has wide ports into registers, as cm_arb and cm_adc have, but the
+stock repair closed its hold without reaching the buffer cap. It therefore
+keeps the shared settings and takes no second hold repair.
 
 The hold buffers are counted in the following table from the repairs after
 the clock tree and after global routing. The growth is taken against the
 cells of the block's previous layout on the earlier constraints. cm_gain and
 cm_hist, laid out once more on the earlier constraints for comparison, gave
 their previous rows exactly and took no hold buffer, so the growth can be
-taken as the hold repair of the port paths.
+taken as the hold repair of the port paths. The growth of cm_pair also holds
+the change of cm_front, which its previous layout did not have.
 
 ==========  ============  ==============  ========
 Block       Hold buffers  Previous cells  Growth
@@ -216,6 +222,7 @@ cm_adc             1,710           4,628     1,707
 cm_hist            1,209           5,298     1,210
 cm_dma             4,683          23,081     4,722
 cm_arb            18,652          21,965    19,012
+cm_pair            3,000          14,958     2,811
 cm_fab             3,565          20,058     3,531
 cm_msr             1,562           8,262     1,412
 cm_tof             1,830          13,029     1,622
@@ -226,16 +233,19 @@ The layouts ran on a shared 8-core machine with a load average of 4 to 15,
 two at a time with two threads each. The twelve blocks took 13 minutes in
 all, synthesis included, and the flow of one block took 1.2 to 3.7 minutes,
 cm_regs and cm_tree the longest. cm_arb and cm_adc were then laid out again
-with their hold repair in 3.3 minutes.
+with their hold repair in 3.3 minutes. cm_pair was laid out alone with two
+threads beside the synthesis of the full design, at a load average of 27 to
+40, in 4.7 minutes, of which the flow took 2.8 minutes and the synthesis of
+the block the rest.
 
 5 Equivalence and gate level
 ============================
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
-following table. Every block but cm_pair was checked on its layout of
-section 4, and cm_pair on its earlier layout. The twelve checks took about
-3.5 minutes.
+following table. Every block was checked on its layout of section 4. The
+twelve checks of the other blocks took about 3.5 minutes, and that of
+cm_pair 22 seconds.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -269,53 +279,54 @@ the registers and the record ring alone and probe nothing inside the
 netlist. The bound checkers are not compiled into the gate-level build. The
 results are listed in the following table.
 
-==========================  ==================================================  ======
-Test                        Checks                                              Result
-==========================  ==================================================  ======
-gate_one_pair_one_tree      one pair end to end through the one-tree model,     pass
+==========================  ==================================================  ======  ========
+Test                        Checks                                              Result  Time (s)
+==========================  ==================================================  ======  ========
+gate_one_pair_one_tree      one pair end to end through the one-tree model,     pass      68.6
                             every strobe, record and register read against the
                             model
-gate_capture_windows        waveform windows of one pair through the capture    pass
+gate_capture_windows        waveform windows of one pair through the capture    pass      66.7
                             reader and the staging buffer macro, every ring
                             entry against the model
-gate_reset_x                in reset, every control output known and low; for   pass
+gate_reset_x                in reset, every control output known and low; for   pass       9.8
                             512 cycles after reset and through one register
                             read, every control output known
-gate_tof_edges              every phase of tof_edges on eight slots, with       pass
+gate_tof_edges              every phase of tof_edges on eight slots, with       pass     333.2
                             same-edge and earlier-event pairs, every fine
                             field at the input of cm_tof, every bin of every
-                            slot
-                            read against the model after each phase, and
+                            slot read against the model after each phase, and
                             TOF_STATUS read through each clear sweep
-gate_tof_registers          every refusal of the time-of-flight registers at    pass
+gate_tof_registers          every refusal of the time-of-flight registers at    pass     187.7
                             each edge of the drain and of the clear sweep,
                             TOF_STATUS at those edges, and bin reads while
                             pairs are formed
-gate_tof_reset              pairing from the end of the reset sweep, a reset    pass
+gate_tof_reset              pairing from the end of the reset sweep, a reset    pass     195.1
                             while pairing under traffic, and every bin against
                             the model after each
-gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass
+gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass     331.9
                             slots, every bin against the model and the peaks
                             against the flight times
-gate_gain_edges             every phase of gain_edges, each energy recomputed   pass
+gate_gain_edges             every phase of gain_edges, each energy recomputed   pass     182.4
                             from the record's long sum and a replay of the
                             loop, every G, A and step count against the model
-gate_gain_registers         every refusal and reset value of the gain           pass
+gate_gain_registers         every refusal and reset value of the gain           pass      77.9
                             registers, GAIN_LIVE and GAIN_LIMIT read one edge
                             either side of their lags, the cause and irq_o
-gate_gain_reset             a reset under traffic with tracking on, the reset   pass
+gate_gain_reset             a reset under traffic with tracking on, the reset   pass      97.9
                             values after it, and the loop stepping both ways
                             afterwards
-==========================  ==================================================  ======
+==========================  ==================================================  ======  ========
 
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
 models do, so the netlist is held to the same rule. Every test passed on
-this tree. make gate took about 6 minutes, synthesis included, with three
-tests at a time on a shared 8-core machine. The longest tests were
-gate_tof_sustained (2.2 minutes) and gate_tof_edges (2.1 minutes), and
-gate_gain_edges took 1.5 minutes.
+this tree, whose netlist holds the step rule and the up-counting re-arm
+timer of cm_front. The times in the table are those of each simulation.
+make gate took 11.6 minutes, of which synthesis took 1.8, with three tests at
+a time on a shared 8-core machine at a load average of 19 to 33. On the
+tree before the change of cm_front, make gate had taken about 6 minutes and
+its longest test 2.2 minutes.
 
 The other tests of the time-of-flight unit count no bin of slot 0 past 1. A
 netlist with bit 1 of the write data of slot 0's bin macro tied low passed
