@@ -355,7 +355,11 @@ edge, and that edge is not counted. For each sample n of the run, in state:
    * - WAIT_REARM
      - Frozen. If n is not a loss and y[n] < REARM, the next sample is ARMED.
        Otherwise, when n is the REARM_TIMEOUT-th consecutive WAIT_REARM
-       sample, the next sample is RECOVER, else WAIT_REARM.
+       sample, the next sample is RECOVER, else WAIT_REARM. REARM_TIMEOUT is
+       the value in effect at the slot edge s of sample n, so a value
+       written during a wait whose count has already passed it does not end
+       the wait. For a CH_DEAD_TIME write that completes at one of the edges
+       s to s + 2, n is compared with the old or the new value (order free).
    * - RECOVER
      - Not frozen. If n is not a loss and y[n] < REARM, the next sample is
        ARMED, else RECOVER.
@@ -379,10 +383,20 @@ SHORT <= LONG and every tail start below LONG for enabled channels.
 5.5 Pile-up
 -----------
 
-The lagged derivative is d[n] = s[n] - s[n - LAG], with LAG from 1 to 8 and
-every sample before the seed taken as s[n0]. Sample n is a rising edge when
-d[n] >= PU_THR and d[n-1] < PU_THR (d[n0 - 1] is taken as 0). A pulse is
-pile-up when two or more rising edges fall in its long gate.
+The lagged derivative is d[n] = s[n] - s[n - LAG], with LAG from 1 to 8, and
+the step is e[n] = s[n] - s[n - 1]. Every sample before the seed is taken as
+s[n0], and d[n0 - 1] and e[n0 - 1] are taken as 0. Sample n is a rising edge
+when either of the following holds:
+
+- d[n] >= PU_THR and d[n - 1] < PU_THR,
+- d[n - 1] >= PU_THR, e[n] >= PU_THR and e[n - 1] < PU_THR.
+
+The second rule finds a pulse that starts while the derivative of the pulse
+before is still at or above PU_THR, as it is when the pulse starts fewer than
+LAG samples after it. With LAG = 1 it never applies. Pulses whose rises run
+together, so that no step between them falls below PU_THR, give one rising
+edge and count as one pulse. A pulse is pile-up when two or more rising edges
+fall in its long gate.
 
 5.6 Sequence numbers and stamps
 -------------------------------
@@ -1733,6 +1747,10 @@ listed below.
      - TS is defined per edge, so TS(n_t) is exact.
    * - A configuration write and a running channel
      - The write is refused (section 15).
+   * - A CH_DEAD_TIME write and a channel in WAIT_REARM after RUN = 0
+     - A sample whose slot edge is the write's completion edge or one of
+       the two edges before it is compared with the old or the new
+       REARM_TIMEOUT (order free, section 5.3).
    * - An analyzer update and an APB read of the same bin or total
      - The read returns the value after the counted edges up to an edge m
        within the bounds of section 18.4 (order free). While the analyzer
