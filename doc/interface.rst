@@ -395,8 +395,9 @@ The second rule finds a pulse that starts while the derivative of the pulse
 before is still at or above PU_THR, as it is when the pulse starts fewer than
 LAG samples after it. With LAG = 1 it never applies. Pulses whose rises run
 together, so that no step between them falls below PU_THR, give one rising
-edge and count as one pulse. A pulse is pile-up when two or more rising edges
-fall in its long gate.
+edge and count as one pulse. A repeated sample (section 4.2) in a rise has a
+step of 0, so the next step of that rise can be a rising edge of the second
+rule. A pulse is pile-up when two or more rising edges fall in its long gate.
 
 5.6 Sequence numbers and stamps
 -------------------------------
