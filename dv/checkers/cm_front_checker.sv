@@ -251,7 +251,12 @@ module cm_front_checker
     logic signed [    SIGNED_W-1:0] step_before;
     logic                           lag_edge;
     logic                           step_edge;
+    logic                           rule_edge;
     logic                           rising;
+    logic                           sample_delay1_q;
+    logic                           sample_delay2_q;
+    logic                           unbroken;
+    logic                           unbroken_q;
     logic        [    SAMPLE_W-1:0] signal_q;
     logic signed [    SIGNED_W-1:0] slope_q;
     logic signed [    SIGNED_W-1:0] step_q;
@@ -274,10 +279,28 @@ module cm_front_checker
 
     assign lag_edge = slope_i >= threshold && slope_before < threshold;
     assign step_edge = slope_before >= threshold && step_now >= threshold && step_before < threshold;
-    assign rising = lag_edge || step_edge;
+    assign rule_edge = lag_edge || step_edge;
+
+    // The design's history holds the channel's own samples only while every
+    // slot since the seed has brought one. A channel enabled again between
+    // runs breaks that until its next seed, where the specification sets no
+    // rule, so there the design's edges are taken.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sample_delay1_q <= 1'b0;
+        sample_delay2_q <= 1'b0;
+      end else begin
+        sample_delay1_q <= sample;
+        sample_delay2_q <= sample_delay1_q;
+      end
+    end
+
+    assign unbroken = seed_i || (sample_delay2_q && unbroken_q);
+    assign rising   = unbroken ? rule_edge : rising_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        unbroken_q <= 1'b0;
         signal_q   <= '0;
         slope_q    <= '0;
         step_q     <= '0;
@@ -285,9 +308,10 @@ module cm_front_checker
         in_dead_q  <= 1'b0;
         own_seen_q <= 1'b0;
       end else if (sample) begin
-        signal_q <= signal_delay2_q;
-        slope_q  <= slope_i;
-        step_q   <= step_now;
+        unbroken_q <= unbroken;
+        signal_q   <= signal_delay2_q;
+        slope_q    <= slope_i;
+        step_q     <= step_now;
         if (rising) begin
           edge_age_q <= '0;
         end else if (seed_i) begin
@@ -308,7 +332,7 @@ module cm_front_checker
     end
 
     assert_rising_rule :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) sample |-> rising_i == rising);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sample && unbroken |-> rising_i == rule_edge);
 
     assert_loss_only_dead :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sample && loss_i |-> in_dead_q);
@@ -443,10 +467,10 @@ module cm_front_checker
       sample && !seed_i && recover_i && next_armed_i);
 
     cover_step_edge :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && step_edge);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && unbroken && step_edge);
 
     cover_step_edge_loss :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && step_edge && loss_i);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && unbroken && step_edge && loss_i);
 
     // A timeout written during the wait below the samples already waited
     cover_timeout_passed :
