@@ -20,6 +20,7 @@ dv/checkers/cm_front_checker.sv
 dv/checkers/cm_time_checker.sv
 dv/checkers/cm_wbuf_checker.sv
 dv/checkers/cm_feat_checker.sv
++incdir+dv/unit/pair
 dv/unit/pair/tb_cm_pair.sv
 -f dv/model/model.f
 dv/gen/cm_pulsegen.c

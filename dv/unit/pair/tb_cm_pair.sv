@@ -36,6 +36,7 @@ module tb_cm_pair;
     input int ch,
     input int which
   );
+  import "DPI-C" function longint cm_model_trigger_edge(input int ch);
 
   import "DPI-C" function void pg_reset(input int unsigned seed);
   import "DPI-C" function void pg_set(
@@ -280,13 +281,13 @@ module tb_cm_pair;
     return value;
   endfunction
 
-  task automatic model_write(input int addr, input int unsigned data);
-    check(cm_model_apb_write(addr, data, 'hF, 0, 1) == 0, $sformatf(
+  task automatic model_write(input int addr, input int unsigned data, input longint at_edge = 0);
+    check(cm_model_apb_write(addr, data, 'hF, at_edge, 1) == 0, $sformatf(
           "model refused write of %08h to %04h", data, addr));
   endtask
 
   // Drives the channel struct and mirrors it into the model's registers
-  task automatic apply_channel(input int ch, input settings_t value);
+  task automatic apply_channel(input int ch, input settings_t value, input longint at_edge = 0);
     int base;
     base                             = CHANNEL_BASE + CHANNEL_STEP * ch;
 
@@ -316,19 +317,20 @@ module tb_cm_pair;
     channel_cfg[ch].sink_table       = SINK_TABLE_W'('h249);
 
     model_write(base + 'h00,
-                1 | (value.polarity << 1) | (value.baseline_shift << 4) | (value.deriv_lag << 8));
-    model_write(base + 'h04, value.sat_low | (value.sat_high << 16));
-    model_write(base + 'h08, value.threshold | (value.rearm << 16));
-    model_write(base + 'h0C, value.pileup_threshold);
-    model_write(base + 'h10, value.dead_time | (value.rearm_timeout << 16));
-    model_write(
-        base + 'h18,
-        value.pre | (value.short_len << 8) | (value.long_len << 16) | (value.peak_window << 24));
-    model_write(
-        base + 'h1C,
-        value.tail1 | (value.tail2 << 8) | (value.sum_shift << 16) | (value.cfd_fraction << 24));
-    model_write(base + 'h20, value.gain | (value.energy_shift << 16));
-    model_write(base + 'h24, value.energy_offset & 'hFFFF);
+                1 | (value.polarity << 1) | (value.baseline_shift << 4) |
+                  (value.deriv_lag << 8), at_edge);
+    model_write(base + 'h04, value.sat_low | (value.sat_high << 16), at_edge);
+    model_write(base + 'h08, value.threshold | (value.rearm << 16), at_edge);
+    model_write(base + 'h0C, value.pileup_threshold, at_edge);
+    model_write(base + 'h10, value.dead_time | (value.rearm_timeout << 16), at_edge);
+    model_write(base + 'h18,
+                value.pre | (value.short_len << 8) | (value.long_len << 16) |
+                  (value.peak_window << 24), at_edge);
+    model_write(base + 'h1C,
+                value.tail1 | (value.tail2 << 8) | (value.sum_shift << 16) |
+                  (value.cfd_fraction << 24), at_edge);
+    model_write(base + 'h20, value.gain | (value.energy_shift << 16), at_edge);
+    model_write(base + 'h24, value.energy_offset & 'hFFFF, at_edge);
   endtask
 
   // Effective dead times come from the model once every channel is written
@@ -348,6 +350,10 @@ module tb_cm_pair;
   // ==========================================================================
   longint next_arrival   [DRIVEN];
   int     jitter_percent;
+
+  // Every code driven since the start, indexed as the generator counts them
+  int     sample_code    [DRIVEN] [$];
+  longint sample_port    [DRIVEN] [$];
 
   function automatic int next_spacing();
     int draw;
@@ -374,6 +380,7 @@ module tb_cm_pair;
   int unsigned records_checked;
   int unsigned flag_seen       [NUM_FEATURES];
   int unsigned dut_counts      [NUM_CHANNELS] [COUNTER_KINDS];
+  longint      start_edge;
   longint      stop_edge;
   logic        front_busy_last;
   longint      front_busy_rise;
@@ -453,6 +460,32 @@ module tb_cm_pair;
     end
   endtask
 
+  // Stamp, flags and baseline of each record, kept for the scenario checks
+  typedef struct {
+    int stamp;
+    int flags;
+    int baseline;
+  } note_t;
+
+  note_t dut_notes  [DRIVEN][$];
+  note_t model_notes[DRIVEN][$];
+
+  task automatic note_record(input bit from_model, input pulse_t pulse);
+    note_t note;
+    int    ch;
+    ch = int'(pulse.channel);
+    if (ch < DRIVEN) begin
+      note.stamp    = int'(pulse.stamp);
+      note.flags    = int'(pulse.features[FEAT_FLAGS]);
+      note.baseline = int'(pulse.baseline);
+      if (from_model) begin
+        model_notes[ch].push_back(note);
+      end else begin
+        dut_notes[ch].push_back(note);
+      end
+    end
+  endtask
+
   task automatic match_records(input int ch);
     while (dut_records[ch].size() > 0 && model_records[ch].size() > 0) begin
       compare_record(dut_records[ch].pop_front(), model_records[ch].pop_front());
@@ -494,6 +527,7 @@ module tb_cm_pair;
               record.pulse.channel == CHANNEL_W'(2 * PAIR + 1),
             $sformatf("record for channel %0d", record.pulse.channel));
         dut_records[record.pulse.channel].push_back(seen);
+        note_record(1'b0, seen.pulse);
         match_records(int'(record.pulse.channel));
       end
       for (int ch = 0; ch < 2; ch++) begin
@@ -511,7 +545,7 @@ module tb_cm_pair;
       front_busy_last = front_busy;
 
       // Run start, loaded as the CTRL write completion would load it
-      if (k == RUN_EDGE) begin
+      if (k == start_edge) begin
         run_q <= 1'b1;
         check(cm_model_apb_write('h008, 1, 'hF, k, 1) == 0, "model refused CTRL.RUN = 1");
       end
@@ -527,6 +561,8 @@ module tb_cm_pair;
         if (next_arrival[ch] == k + 1) begin
           int code;
           code = pg_next(ch);
+          sample_code[ch].push_back(code);
+          sample_port[ch].push_back(k + 1);
           adc_valid[ch] <= 1'b1;
           adc_data[ch]  <= SAMPLE_W'(code);
           cm_model_sample(ch, k + 1, code);
@@ -546,6 +582,7 @@ module tb_cm_pair;
         expected.at_edge = hold;
         expected.pulse   = unpack_record(words);
         model_records[expected.pulse.channel].push_back(expected);
+        note_record(1'b1, expected.pulse);
         match_records(int'(expected.pulse.channel));
       end
     end
@@ -684,6 +721,80 @@ module tb_cm_pair;
   endtask
 
   // ==========================================================================
+  // Runs, timing writes and sample lookup
+  // ==========================================================================
+  // Returns at rising edge at_edge, before that edge's updates
+  task automatic wait_edge(input longint at_edge);
+    do begin
+      @(posedge clk);
+    end while (edge_now < at_edge);
+    check(edge_now == at_edge, $sformatf("edge %0d was scheduled too late", at_edge));
+  endtask
+
+  // A run stop, then every record out and the unit quiet, as STATUS.IDLE
+  // would show it
+  task automatic stop_run();
+    stop_edge = edge_now + 2;
+    wait_cycles(4);
+    while (front_busy || feat_busy) begin
+      @(posedge clk);
+    end
+    wait_cycles(400);
+  endtask
+
+  task automatic start_run();
+    stop_edge  = -1;
+    start_edge = edge_now + 2;
+    wait_cycles(204);
+  endtask
+
+  // CH_DEAD_TIME written at at_edge. The model takes it after it has stepped
+  // the slots up to at_edge, and the unit sees it from at_edge + 1, as from a
+  // write completing at at_edge. With RUN set the register block refuses this
+  // write, so callers say whether theirs is unit-only.
+  task automatic timing_write(input int ch, input longint at_edge, input int dead,
+                              input int timeout);
+    int unsigned effective;
+    wait_edge(at_edge - 1);
+    @(negedge clk);
+    model_write(CHANNEL_BASE + CHANNEL_STEP * ch + 'h10, dead | (timeout << 16), at_edge);
+    effective = 0;
+    check(cm_model_apb_read(CHANNEL_BASE + CHANNEL_STEP * ch + 'h14, effective) == 1, $sformatf(
+          "model does not know CH_DEAD_TIME_EFF of channel %0d", ch));
+    @(negedge clk);
+    channel_cfg[ch].dead_time     = DEAD_TIME_W'(dead);
+    channel_cfg[ch].rearm_timeout = REARM_TIMEOUT_W'(timeout);
+    dead_time[ch]                 = DEAD_TIME_W'(effective);
+    settings[ch].dead_time        = dead;
+    settings[ch].rearm_timeout    = timeout;
+  endtask
+
+  function automatic int sample_at_port(input int ch, input longint port);
+    for (int n = sample_port[ch].size() - 1; n >= 0; n--) begin
+      if (sample_port[ch][n] == port) begin
+        return n;
+      end
+      if (sample_port[ch][n] < port) begin
+        break;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Slot edge of sample n, for a channel driven every second edge
+  function automatic longint slot_edge(input int ch, input int n);
+    int     last;
+    longint port;
+    last = sample_port[ch].size() - 1;
+    port = sample_port[ch][last] + 2 * (longint'(n) - longint'(last));
+    return (port + 1) % 2 == longint'(ch) ? port + 1 : port + 2;
+  endfunction
+
+  `include "tb_cm_pair_close_rise.svh"
+
+  `include "tb_cm_pair_rearm_midwait.svh"
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   int unsigned seed;
@@ -707,6 +818,7 @@ module tb_cm_pair;
     records_checked = 0;
     jitter_percent  = 0;
     front_busy_last = 1'b0;
+    start_edge      = RUN_EDGE;
     stop_edge       = -1;
     front_busy_rise = -1;
     for (int f = 0; f < NUM_FEATURES; f++) begin
@@ -793,6 +905,11 @@ module tb_cm_pair;
           pg_set(ch, "tau_fast", 12.0);
         end
       end
+      "rearm_midwait": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].rearm_timeout = 200;
+        end
+      end
       "rearm_loss": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           settings[ch].threshold        = 80;
@@ -858,6 +975,8 @@ module tb_cm_pair;
       "tail": tail_pulses(6);
       "own_late": single_pulses(24, 1500, 2500);
       "rearm_loss": rearm_loss_levels(6);
+      "close_rise": close_rise();
+      "rearm_midwait": rearm_midwait();
       "late_first_sample": begin
         wait_cycles(2000);
         single_pulses(8, 300, 3000);
@@ -977,6 +1096,10 @@ module tb_cm_pair;
               "channel %0d: %0d triggers and %0d losses, 12 and 12 expected", ch,
               model_counts[ch][0], model_counts[ch][1]));
       end
+      "close_rise":
+      check(rise_checked > 0 && rise_level > 0 && rise_step > 0 && rise_together > 0,
+            "no noise-free group checked, or no second pulse of one edge form, or none ran together");
+      "rearm_midwait": check(midwait_checked == 2 * MIDWAIT_CASES, "a case did not reach its trigger");
       "tail":
       for (int ch = 0; ch < DRIVEN; ch++) begin
         check(model_counts[ch][0] == 12 && model_counts[ch][1] == 18, $sformatf(
