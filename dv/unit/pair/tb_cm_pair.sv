@@ -697,7 +697,10 @@ module tb_cm_pair;
   // 100 through the dead time. Near its end y steps down so that the last
   // but one DEAD sample is a loss, and the first WAIT_REARM sample is a
   // rising edge with y below REARM (55 < 60), so that sample must not re-arm.
-  // The next sample at 100 would trigger a channel re-armed there.
+  // The next sample at 100 would trigger a channel re-armed there. The steps
+  // of 30 into the last DEAD sample and of 45 into the second WAIT_REARM
+  // sample are rising edges of the second form, because d of the sample
+  // before is 30 and 25, so a group has four losses.
   task automatic rearm_loss_levels(input int count);
     int levels[10] = '{100, 15, 0, 45, 30, 30, 60, 55, 100, 0};
     int offsets[10];
@@ -1092,8 +1095,8 @@ module tb_cm_pair;
       end
       "rearm_loss":
       for (int ch = 0; ch < DRIVEN; ch++) begin
-        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 12, $sformatf(
-              "channel %0d: %0d triggers and %0d losses, 12 and 12 expected", ch,
+        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 24, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 12 and 24 expected", ch,
               model_counts[ch][0], model_counts[ch][1]));
       end
       "close_rise":
