@@ -797,6 +797,10 @@ module tb_cm_pair;
 
   `include "tb_cm_pair_rearm_midwait.svh"
 
+  `include "tb_cm_pair_long_wait.svh"
+
+  `include "tb_cm_pair_seed_step.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -913,6 +917,11 @@ module tb_cm_pair;
           settings[ch].rearm_timeout = 200;
         end
       end
+      "seed_step": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].pileup_threshold = 0;
+        end
+      end
       "rearm_loss": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           settings[ch].threshold        = 80;
@@ -980,6 +989,8 @@ module tb_cm_pair;
       "rearm_loss": rearm_loss_levels(6);
       "close_rise": close_rise();
       "rearm_midwait": rearm_midwait();
+      "long_wait": long_wait();
+      "seed_step": seed_step();
       "late_first_sample": begin
         wait_cycles(2000);
         single_pulses(8, 300, 3000);
@@ -1103,6 +1114,10 @@ module tb_cm_pair;
       check(rise_checked > 0 && rise_level > 0 && rise_step > 0 && rise_together > 0,
             "no noise-free group checked, or no second pulse of one edge form, or none ran together");
       "rearm_midwait": check(midwait_checked == 2 * MIDWAIT_CASES, "a case did not reach its trigger");
+      "long_wait": check(long_wait_checked == 2 * LONG_WAIT_CASES, "a case did not reach its trigger");
+      "seed_step":
+      check(seed_step_runs == SEED_STEP_RUNS && seed_step_drops[0] > 0 && seed_step_drops[1] > 0,
+            "a run did not start, or no seed was below the sample before it");
       "tail":
       for (int ch = 0; ch < DRIVEN; ch++) begin
         check(model_counts[ch][0] == 12 && model_counts[ch][1] == 18, $sformatf(
