@@ -801,6 +801,8 @@ module tb_cm_pair;
 
   `include "tb_cm_pair_seed_step.svh"
 
+  `include "tb_cm_pair_idle_write.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -922,6 +924,11 @@ module tb_cm_pair;
           settings[ch].pileup_threshold = 0;
         end
       end
+      "idle_threshold": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          pg_set(ch, "noise_rms", 0.0);
+        end
+      end
       "rearm_loss": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           settings[ch].threshold        = 80;
@@ -991,6 +998,7 @@ module tb_cm_pair;
       "rearm_midwait": rearm_midwait();
       "long_wait": long_wait();
       "seed_step": seed_step();
+      "idle_threshold": idle_threshold();
       "late_first_sample": begin
         wait_cycles(2000);
         single_pulses(8, 300, 3000);
