@@ -6,7 +6,7 @@
   // Cases
   // ==========================================================================
   localparam int LONG_WAIT_STEP = 300;
-  localparam int LONG_WAIT_CASES = 3;
+  localparam int LONG_WAIT_CASES = 4;
   localparam int LONG_WAIT_PROBES = 2;
   // The front end's wait count holds at this value, so the long waits run
   // past it
@@ -44,6 +44,12 @@
         value.probe_at       = '{4000, 4095 + 150};
         value.probe_triggers = '{1'b0, 1'b1};
         value.probes         = 2;
+      end
+      2: begin
+        value.name           = "timeout 1";
+        value.timeout_before = 1;
+        value.probe_at       = '{150, 0};
+        value.probe_triggers = '{1'b1, 1'b0};
       end
       default: begin
         value.name           = "timeout lowered below the count and held past the top";
