@@ -355,14 +355,18 @@ edge, and that edge is not counted. For each sample n of the run, in state:
    * - WAIT_REARM
      - Frozen. If n is not a loss and y[n] < REARM, the next sample is ARMED.
        Otherwise, when n is the REARM_TIMEOUT-th consecutive WAIT_REARM
-       sample, the next sample is RECOVER, else WAIT_REARM. REARM_TIMEOUT is
-       the value in effect at the slot edge s of sample n, so a value
+       sample, the next sample is RECOVER, else WAIT_REARM. A REARM_TIMEOUT
        written during a wait whose count has already passed it does not end
-       the wait. For a CH_DEAD_TIME write that completes at one of the edges
-       s to s + 2, n is compared with the old or the new value (order free).
+       the wait.
    * - RECOVER
      - Not frozen. If n is not a loss and y[n] < REARM, the next sample is
        ARMED, else RECOVER.
+
+Each channel setting of sections 5.2 to 5.5 is taken at sample n with the
+value in effect at the slot edge s of n. For a write that completes at one
+of the edges s to s + 2, sample n takes the old or the new value (order
+free). These settings are written only while STATUS.IDLE is set (section 15),
+which matters here because the trigger states run on after RUN = 0.
 
 DT is the channel's effective dead time in samples (section 9.3). A pulse lost
 in the dead time therefore neither pulls the baseline nor triggers after the
@@ -390,6 +394,9 @@ when either of the following holds:
 
 - d[n] >= PU_THR and d[n - 1] < PU_THR,
 - d[n - 1] >= PU_THR, e[n] >= PU_THR and e[n - 1] < PU_THR.
+
+Each comparison uses the PU_THR taken at the sample compared, so d[n - 1] and
+e[n - 1] are compared with the PU_THR of sample n - 1.
 
 The second rule finds a pulse that starts while the derivative of the pulse
 before is still at or above PU_THR, as it is when the pulse starts fewer than
@@ -1748,10 +1755,10 @@ listed below.
      - TS is defined per edge, so TS(n_t) is exact.
    * - A configuration write and a running channel
      - The write is refused (section 15).
-   * - A CH_DEAD_TIME write and a channel in WAIT_REARM after RUN = 0
+   * - A channel setting write and the trigger states after RUN = 0
      - A sample whose slot edge is the write's completion edge or one of
-       the two edges before it is compared with the old or the new
-       REARM_TIMEOUT (order free, section 5.3).
+       the two edges before it takes the old or the new value (order free,
+       section 5.3).
    * - An analyzer update and an APB read of the same bin or total
      - The read returns the value after the counted edges up to an edge m
        within the bounds of section 18.4 (order free). While the analyzer
