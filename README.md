@@ -191,16 +191,16 @@ list inside coverage, and `make test` runs the same tests without coverage.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,756 (11,513 per pair), the energy multiplier taking the live gain | `make synth` |
-| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,725 | `make synth` |
-| Cells of cm_msr excluding its three macros | under 6,000 | 5,514 with the shared bin array | `make synth` (group msr) |
-| Cells of cm_tof excluding its eight macros | under 9,000 | 8,728 (8,433 synthesized alone) | `make synth` (group tof) |
-| Cells of cm_gain, no macro | under 4,500 | 3,688 (3,704 synthesized alone, 649 flops); cm_regs grows from 35,301 to 36,358 synthesized alone with the gain registers | `make synth` (group gain), `make synth TOP=cm_gain SYNTH_KEEP=cm_gain AREA_GROUPS=gain:cm_gain:1:4500` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,688 (11,376 per pair) with the front end's step rule and up-counting re-arm timer, 5,756 before them | `make synth` |
+| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,633 | `make synth` |
+| Cells of cm_msr excluding its three macros | under 6,000 | 5,404 with the shared bin array | `make synth` (group msr) |
+| Cells of cm_tof excluding its eight macros | under 9,000 | 8,741 (8,433 synthesized alone) | `make synth` (group tof) |
+| Cells of cm_gain, no macro | under 4,500 | 3,651 (3,704 synthesized alone, 649 flops); cm_regs grows from 35,301 to 36,358 synthesized alone with the gain registers | `make synth` (group gain), `make synth TOP=cm_gain SYNTH_KEEP=cm_gain AREA_GROUPS=gain:cm_gain:1:4500` |
 | Growth of cm_rel for the fine store, synthesized alone, store a fakeregfile_128x64 macro | about 2,600 with the released fields registered | 7,180 to 9,123 (+1,943), the store listed as one fakeregfile_128x64; 9,400 in the synthesis of the design | `make synth TOP=cm_rel SYNTH_KEEP=cm_rel` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +227.3 ps in the synthesis of the design with gain tracking (estimate, with synthesis aimed at 90% of the period), in cm_feat. cm_gain alone +189.8 ps (the window compare from the record into stage 1) and +214.0 ps on its accumulator path, cm_regs alone with the gain registers +189.0 ps (an address decode into a counter clear). Earlier runs on the tree before gain tracking gave +205.1 ps for the design, in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all thirteen blocks pass. cm_gain (4,598 cells, no macro) setup +199.9 ps at WC and hold +24.3 ps at BC, and cm_regs with the gain registers (48,549 cells) +411.4 and +32.3 ps, both laid out on this tree (`make pnr PNR_BLOCKS="cm_gain cm_regs"`). The other blocks keep the layouts below, their RTL and port types unchanged by gain tracking. The nine blocks whose RTL or port types changed for the time of flight were laid out on this tree: cm_tof (13,029 cells, 8 macros placed by hand) setup +425.3 ps at WC and hold +17.0 ps at BC, cm_rel +330.6 and +23.7 ps, cm_regs +339.5 and +37.6 ps, and cm_tree, cm_dma, cm_arb, cm_pair, cm_fab and cm_msr, whose worst are +118.7 ps setup (cm_dma, WC) and +18.2 ps hold (cm_pair and cm_fab, BC). cm_time, cm_adc and cm_hist keep their earlier layouts, their RTL unchanged | `make pnr PNR_BLOCKS="cm_tof cm_rel cm_regs cm_tree cm_dma cm_arb cm_pair cm_fab cm_msr"`, `make pnr-report` |
-| Routed netlists against their RTL | equivalent | thirteen of thirteen equivalent, cm_gain and cm_regs on their layouts of this tree | `make equiv` of the same blocks |
-| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers and gate_gain_reset pass on this tree from unknown register values, 10 of 10, about 6 minutes with synthesis | `make gate` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +197.0 ps in the synthesis of the design (estimate, with synthesis aimed at 90% of the period), in cm_feat of pair 6, against +227.3 ps for the same design before the step rule and the re-arm timer of cm_front, which a run of that tree on the same constraints gave again. cm_front alone +191.1 ps (+198.4 ps before). cm_gain alone +189.8 ps (the window compare from the record into stage 1) and +214.0 ps on its accumulator path, cm_regs alone with the gain registers +189.0 ps (an address decode into a counter clear). Earlier runs on the tree before gain tracking gave +205.1 ps for the design, in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000`, `make synth TOP=cm_front AREA_GROUPS=front:cm_front:1:6000` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all thirteen blocks pass, every one laid out on this tree with a minimum delay of 0 ps beside the maximum of 375 ps on every port, so that hold is checked and repaired on every port path (Comrie-PSD Physical Design, sections 2 and 4). Worst setup +32.9 ps (cm_dma, WC), worst hold +12.7 ps (cm_tof, BC), worst hold on a port path +22.2 ps (cm_gain); cm_pair (17,769 cells, with the changed cm_front) +137.0 ps and +19.4 ps. Hold repair added about 50,000 buffers over the thirteen blocks, 18,652 of them in cm_arb, which is laid out at 25% utilization, and cm_arb and cm_adc repair hold a second time after the clock tree | `make pnr`, `make pnr-report` |
+| Routed netlists against their RTL | equivalent | thirteen of thirteen equivalent, every block on its layout of this tree | `make equiv` |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers and gate_gain_reset pass on this tree from unknown register values, 10 of 10, 11.6 minutes with synthesis at a load average of 19 to 40 | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Late rule of the release stage alone (cm_rel with cm_regs beside it): leads of 2, 3, 4, 4,094, 4,095 and 4,096 edges with the queue empty, holding seven and holding eight entries, sixteen channels at one edge, around the wrap of the release counter, at L of 49, 1,024 and 4,095 | every lead of 3 to 4,095 strobed at t_r for one edge on its class with its fine field, every other lead dropped, counted in LATE_COUNT and raising its cause, with nothing else changed | 10 of 10 pass (five tests in both simulators), 41,956 decisions in Verilator, 3,325 strobed and 38,631 late, LATE_COUNT equal to the late count at every read; leads 3 and 4 behind a queued decision and in-range leads onto a full queue are not driven, because the specification rules them out | `make test`, rel_unit_* |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
@@ -208,7 +208,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | L_min at T = 32, LONG = 64, PRE = 8 | | 789, and 788 refused | `make test`, all_channels_lmin |
 | Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.48% (300 us), and 48.72%, 48.81%, 48.61% and 48.44% in the four classification shards (1.6 ms each) | `make test`, sustained_rate, classification_0 to _3 |
 | Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442, and 51,961 in the four classification shards), and 2,266 and 48,610 dead-time losses were counted | `make test`, sustained_rate, classification_0 to _3 |
-| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,616 = 829 triggers + 765 losses + 22 pulses sharing a rising edge with the one before (known issue) | `make test`, loss_accounting |
+| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,616 = 829 triggers + 769 counted losses + 18 pulses whose rise runs together with the one before (known issue), against 765 losses and 22 such pulses before the step rule; the second simulator's seed 1,679 = 844 + 820 + 12 + 3 on the fall of a larger pulse | `make test`, loss_accounting |
 | Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 51,961, no miss, from four shards of at least 12,500 records on seeds 22 to 25 (13,010, 13,034, 12,980 and 12,937) | `make test`, classification_0 to _3 and float_classification |
 | Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
 | Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,475 captures and 2,478 records matched, no drop | `make test`, training_capture_verilator |
@@ -307,10 +307,20 @@ corruption or hang.
 - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3 and more
   (proved at four channels), so L_min can be up to T - 2 cycles larger than
   needed.
-- Two pulses closer than the derivative lag share one rising edge, and a
-  pulse without a rising edge of its own takes the first edge of its dead
-  period as its own. The later pulse is then neither a decision nor a
-  counted loss (22 of 1,616 pulses in loss_accounting).
+- A pulse whose rise runs together with the rise of the pulse before, with
+  no one-sample step below PU_THR between them, or that starts on the steep
+  fall of a larger pulse, has no rising edge of its own under the rules of
+  the Interface Specification, section 5.5. It is then neither a decision
+  nor a counted loss (18 of 1,616 pulses in loss_accounting in Verilator,
+  15 of 1,679 in the second simulator). At the generator's rise time of 0.8
+  samples and DERIV_LAG 4, the step rule finds most second pulses that start
+  three or more samples after the first and few that start within two, by an
+  estimate made outside the test list on generator-shaped pulses with noise.
+  The derivative alone missed 22 of the 1,616.
+- A repeated sample in the rise of a pulse has a step of 0, so the next step
+  can make a rising edge of the step rule. A single pulse with an underrun
+  in its rise can then be marked pile-up and counted as a dead-time loss
+  (two pulses in pair_overrun_underrun, equal to the model).
 - At the longest settings (T = 64, LONG = 255, PRE = 16, N = 256) only 11 of
   the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
   are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
@@ -327,12 +337,18 @@ corruption or hang.
   10 in wave_ring_disable). The space check takes a RING_RPTR write to act
   within 16 edges and a head drop to follow sample g + 982 within 4 edges,
   margins that the specification does not state.
-- Timing between blocks is budgeted by the 375 ps port delays of the block
-  layouts and not timed, and cm_top is not laid out whole. Gate-level tests
-  run without timing annotation.
+- Paths between blocks are not timed across the block boundary in any
+  layout. Each block is laid out with 375 ps of input and output delay at
+  its ports, so the two halves of a path between two blocks are each
+  checked against 1,500 ps and can together exceed the cycle. The whole path
+  is timed only in the estimate of the synthesis of the full design (make
+  synth), before placement. The hold check at a port takes the driving
+  register to change at the clock edge at the port, and the skew between
+  the clock ports of two blocks is not modelled. cm_top is not laid out
+  whole, and gate-level tests run without timing annotation.
 - The per-channel cell count varies by up to about 140 cells between
-  synthesis runs of nearly the same RTL, against its margin of 350 cells to
-  the target.
+  synthesis runs of nearly the same RTL, against the margin of 312 cells
+  that the measured 5,688 leaves to the target.
 - The bin-coordinate clamps of cm_hist and cm_feat's early returns are
   counted as unhit lines by Verilator's coverage although the tests exercise
   them.
@@ -341,11 +357,12 @@ corruption or hang.
   free, the proof did not close in two attempts (pdr timed out at 900 s, and
   k-induction with 15 strengthening invariants gave no answer in 10
   minutes), so make formal runs that task and reports it as KNOWN, never as
-  a pass. A change of the gates between runs and the full 2,048-word history
+  a pass, when it times out or ends undecided. A counterexample or an error
+  of the task fails make formal. A change of the gates between runs and the full 2,048-word history
   are outside the proofs. In simulation the checker's concurrent SVA compares
   both window counts with a shadow of the events on every edge of every
   analyzer test.
-- cm_msr counts 5,615 to 5,862 cells in the synthesis runs of this tree,
+- cm_msr counts 5,404 to 5,862 cells in the synthesis runs of this tree,
   against a target of under 6,000, so its margin is about the size of the
   variation between runs.
 - msr_sustained reaches its five-sigma comparison in Verilator only. The
@@ -363,8 +380,8 @@ corruption or hang.
   (Interface Specification, sections 18.4 and 19.4). The unit benches drive
   denser strobes than the block can, and there bin reads waited up to 7,521
   edges (cm_msr) and 3,004 edges (cm_tof).
-- cm_tof counts 8,728 cells in the synthesis of the design against a target
-  of under 9,000, a margin of 3.0%, most of it the sixteen-way selects of the
+- cm_tof counts 8,741 cells in the synthesis of the design against a target
+  of under 9,000, a margin of 2.9%, most of it the sixteen-way selects of the
   eight slots.
 - The macro placer left the pin edge of a fakeregfile_128x64 beside an M5
   power strap in cm_tof (at two halo settings) and in cm_fab, where the router
