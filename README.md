@@ -65,8 +65,9 @@ APB4 slave and the AXI4 master. The target process is ASAP7.
   every second cycle, with saturation marking and counted overruns and
   underruns.
 - Baseline tracker frozen from gate start to the end of each pulse's dead
-  period, leading-edge trigger with hysteresis, lagged-derivative pile-up
-  detection, and a fixed per-channel dead time. Every rising edge in the dead
+  period, leading-edge trigger with hysteresis, pile-up detection from the
+  lagged derivative and the one-sample step, and a fixed per-channel dead
+  time. Every rising edge in the dead
   period other than the pulse's own is a counted dead-time loss. A re-arm
   timeout lets a channel recover from a step of its DC level.
 - Eight features per pulse: short, long and two tail gate sums, peak,
