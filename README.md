@@ -318,10 +318,12 @@ corruption or hang.
   three or more samples after the first and few that start within two, by an
   estimate made outside the test list on generator-shaped pulses with noise.
   The derivative alone missed 22 of the 1,616.
-- A repeated sample in the rise of a pulse has a step of 0, so the next step
-  can make a rising edge of the step rule. A single pulse with an underrun
-  in its rise can then be marked pile-up and counted as a dead-time loss
-  (two pulses in pair_overrun_underrun, equal to the model).
+- A rise with a notch, or a slow start of steps below PU_THR followed by a
+  step at or above it, makes a second rising edge under the step rule, so a
+  single pulse of such a shape is marked pile-up and its second edge is
+  counted as a dead-time loss. Noise on rises near PU_THR can do the same. A
+  repeated sample after an underrun is such a notch (two pulses in
+  pair_overrun_underrun, equal to the model).
 - At the longest settings (T = 64, LONG = 255, PRE = 16, N = 256) only 11 of
   the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
   are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
