@@ -285,7 +285,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   cmm_sample_t *sample = &chan->history[n & (CMM_HISTORY - 1)];
   int32_t s = cfg->polarity ? 16383 - code : code;
   int32_t y, lagged, deriv, previous, step_size;
-  int by_deriv, by_step;
+  int deriv_high, step_high, by_deriv, by_step;
   int frozen = 0;
   int loss;
   int next   = chan->state;
@@ -294,8 +294,8 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   if (n == 0) {
     chan->baseline   = 256 * (int64_t)s;
     chan->seed_s     = s;
-    chan->deriv_prev = 0;
-    chan->step_prev  = 0;
+    chan->deriv_prev_high = cfg->pileup_threshold == 0;
+    chan->step_prev_high  = cfg->pileup_threshold == 0;
     chan->unfrozen   = 0;
     chan->state      = CMM_START;
     chan->attempt    = 0;
@@ -318,14 +318,17 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   step_size = s - previous;
 
   // Rising edge: the derivative crosses PU_THR, or, with the derivative still
-  // at or above it from the pulse before, the step does
-  by_deriv = deriv >= cfg->pileup_threshold && chan->deriv_prev < cfg->pileup_threshold;
-  by_step  = chan->deriv_prev >= cfg->pileup_threshold && step_size >= cfg->pileup_threshold &&
-             chan->step_prev < cfg->pileup_threshold;
+  // at or above it from the pulse before, the step does. Sample n - 1 keeps
+  // its comparisons with its own PU_THR, because a write between the two
+  // samples must not change them.
+  deriv_high = deriv >= cfg->pileup_threshold;
+  step_high  = step_size >= cfg->pileup_threshold;
+  by_deriv   = deriv_high && !chan->deriv_prev_high;
+  by_step    = chan->deriv_prev_high && step_high && !chan->step_prev_high;
   sample->rising    = (uint8_t)(by_deriv || by_step);
   sample->step_only = (uint8_t)(by_step && !by_deriv);
-  chan->deriv_prev = deriv;
-  chan->step_prev  = step_size;
+  chan->deriv_prev_high = deriv_high;
+  chan->step_prev_high  = step_high;
 
   // Dead-period losses: every rising edge but the pulse's own
   loss = 0;

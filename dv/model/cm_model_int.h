@@ -127,8 +127,8 @@ typedef struct {
   int     wait_count;
   int     own_pending;
   int32_t seed_s;
-  int32_t deriv_prev;
-  int32_t step_prev;
+  int     deriv_prev_high;
+  int     step_prev_high;
   uint16_t seq;
 
   // Pulse whose gate is still open

@@ -125,6 +125,7 @@ int main(void) {
   case_front_hidden();
   case_front_seed();
   case_front_timeout_write();
+  case_front_threshold_write();
   case_banks();
   case_bank_transfers();
   case_class_registers();

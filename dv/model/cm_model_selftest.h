@@ -96,6 +96,7 @@ void case_front_zero_threshold(void);
 void case_front_hidden(void);
 void case_front_seed(void);
 void case_front_timeout_write(void);
+void case_front_threshold_write(void);
 
 // Waveform request fates
 void case_wave_fates(void);

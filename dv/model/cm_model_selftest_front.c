@@ -339,3 +339,59 @@ void case_front_timeout_write(void) {
   timeout_run(1386, 8000, &recover);
   CHECK_EQ("timeout written one below the count: no RECOVER", recover, -1);
 }
+
+// ============================================================================
+// PU_THR written between two samples
+// ============================================================================
+// LAG 4, PU_THR 100, RUN = 0 at edge 3000 and CH_PILEUP written at edge
+// 3100, so sample 1550 (slot 3102) is the first to take the new value.
+// Lowered to 0 on a flat signal: d[1549] = 0 < 100 and d[1550] = 0 >= 0, so
+// 1550 is an edge. Raised to 200 on a ramp of 50 codes a sample from sample
+// 1546: d = 50, 100, 150, 200 at 1546 .. 1549 and 200 after, so 1547 is an
+// edge, and 1550 is none because d[1549] = 150 is at or above the 100 of
+// sample 1549.
+static void threshold_run(uint32_t written, int ramp, uint64_t *edges) {
+  int64_t edge;
+  int     m;
+
+  flat();
+  if (ramp) {
+    for (m = 1547; m < SAMPLES_MAX; m++) {
+      codes[m] += 50 * (m - 1546 < 20 ? m - 1546 : 20);
+    }
+  }
+  cm_model_reset();
+  cm_model_apb_write(0x400, 0x441, 0xF, 0, 1);
+  cm_model_apb_write(0x40C, 100, 0xF, 0, 1);
+  load_root_tree(0x00400064);
+  cm_model_apb_write(0x008, 1, 0xF, 0, 1);
+
+  for (edge = 1; edge <= 3200; edge++) {
+    if (edge == 3000) {
+      cm_model_apb_write(0x008, 0, 0xF, edge, 0);
+    }
+    if (edge == 3100) {
+      cm_model_apb_write(0x40C, written, 0xF, edge, 1);
+    }
+    feed(edge);
+  }
+
+  *edges = 0;
+  for (m = 0; m < 64; m++) {
+    if (cmm_front.chan[0].history[(1530 + m) & (CMM_HISTORY - 1)].rising) {
+      *edges |= (uint64_t)1 << m;
+    }
+  }
+}
+
+void case_front_threshold_write(void) {
+  uint64_t edges;
+
+  threshold_run(0, 0, &edges);
+  CHECK_EQ("PU_THR lowered on a flat signal: edges from sample 1530", edges,
+           (uint64_t)1 << (1550 - 1530));
+
+  threshold_run(200, 1, &edges);
+  CHECK_EQ("PU_THR raised on a ramp: edges from sample 1530", edges,
+           (uint64_t)1 << (1548 - 1530));
+}
