@@ -246,9 +246,11 @@ module cm_front_checker
     // the derivative, the stream, the trigger and ARMED alone
     logic                           sample;
     logic signed [    SIGNED_W-1:0] threshold;
-    logic signed [    SIGNED_W-1:0] slope_before;
     logic signed [    SIGNED_W-1:0] step_now;
-    logic signed [    SIGNED_W-1:0] step_before;
+    logic                           slope_high;
+    logic                           step_high;
+    logic                           slope_before_high;
+    logic                           step_before_high;
     logic                           lag_edge;
     logic                           step_edge;
     logic                           rule_edge;
@@ -258,8 +260,8 @@ module cm_front_checker
     logic                           unbroken;
     logic                           unbroken_q;
     logic        [    SAMPLE_W-1:0] signal_q;
-    logic signed [    SIGNED_W-1:0] slope_q;
-    logic signed [    SIGNED_W-1:0] step_q;
+    logic                           slope_high_q;
+    logic                           step_high_q;
     logic        [  EDGE_AGE_W-1:0] edge_age_q;
     logic                           in_dead_q;
     logic                           own_seen_q;
@@ -272,13 +274,18 @@ module cm_front_checker
     assign sample = update_i && update_odd_i == Odd;
     assign threshold = $signed({1'b0, regs_front_channel_i[ch].pileup_threshold});
 
-    // d[n0 - 1] and e[n0 - 1] are 0, and s[n0 - 1] is s[n0]
-    assign slope_before = seed_i ? '0 : slope_q;
-    assign step_before = seed_i ? '0 : step_q;
+    // s[n0 - 1] is s[n0], and d[n0 - 1] and e[n0 - 1] are 0
     assign step_now = seed_i ? '0 : $signed({1'b0, signal_delay2_q}) - $signed({1'b0, signal_q});
 
-    assign lag_edge = slope_i >= threshold && slope_before < threshold;
-    assign step_edge = slope_before >= threshold && step_now >= threshold && step_before < threshold;
+    // Sample n - 1 keeps its comparisons with its own PU_THR, taken here when
+    // that sample was checked, so a write between two samples cannot move them
+    assign slope_high        = slope_i >= threshold;
+    assign step_high         = step_now >= threshold;
+    assign slope_before_high = seed_i ? SIGNED_W'(0) >= threshold : slope_high_q;
+    assign step_before_high  = seed_i ? SIGNED_W'(0) >= threshold : step_high_q;
+
+    assign lag_edge = slope_high && !slope_before_high;
+    assign step_edge = slope_before_high && step_high && !step_before_high;
     assign rule_edge = lag_edge || step_edge;
 
     // The design's history holds the channel's own samples only while every
@@ -300,18 +307,18 @@ module cm_front_checker
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        unbroken_q <= 1'b0;
-        signal_q   <= '0;
-        slope_q    <= '0;
-        step_q     <= '0;
-        edge_age_q <= EDGE_AGE_MAX;
-        in_dead_q  <= 1'b0;
-        own_seen_q <= 1'b0;
+        unbroken_q   <= 1'b0;
+        signal_q     <= '0;
+        slope_high_q <= 1'b0;
+        step_high_q  <= 1'b0;
+        edge_age_q   <= EDGE_AGE_MAX;
+        in_dead_q    <= 1'b0;
+        own_seen_q   <= 1'b0;
       end else if (sample) begin
-        unbroken_q <= unbroken;
-        signal_q   <= signal_delay2_q;
-        slope_q    <= slope_i;
-        step_q     <= step_now;
+        unbroken_q   <= unbroken;
+        signal_q     <= signal_delay2_q;
+        slope_high_q <= slope_high;
+        step_high_q  <= step_high;
         if (rising) begin
           edge_age_q <= '0;
         end else if (seed_i) begin
