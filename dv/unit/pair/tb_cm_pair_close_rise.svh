@@ -19,24 +19,28 @@
   int unsigned rise_losses;
 
   // POLARITY is 0 in these runs, so s is the code. Every sample read lies
-  // well after the seed of the run.
+  // well after the seed of the run. Samples n - 1 and n are each compared
+  // with the PU_THR written when they arrived, which is the value at their
+  // slot edges because PU_THR changes here only while the unit is idle.
   function automatic int edge_form(input int ch, input int n);
     int lag;
-    int threshold;
+    int threshold_now;
+    int threshold_last;
     int d_now;
     int d_last;
     int e_now;
     int e_last;
-    lag       = settings[ch].deriv_lag;
-    threshold = settings[ch].pileup_threshold;
-    d_now     = sample_code[ch][n] - sample_code[ch][n-lag];
-    d_last    = sample_code[ch][n-1] - sample_code[ch][n-1-lag];
-    e_now     = sample_code[ch][n] - sample_code[ch][n-1];
-    e_last    = sample_code[ch][n-1] - sample_code[ch][n-2];
-    if (d_now >= threshold && d_last < threshold) begin
+    lag            = settings[ch].deriv_lag;
+    threshold_now  = sample_pileup[ch][n];
+    threshold_last = sample_pileup[ch][n-1];
+    d_now          = sample_code[ch][n] - sample_code[ch][n-lag];
+    d_last         = sample_code[ch][n-1] - sample_code[ch][n-1-lag];
+    e_now          = sample_code[ch][n] - sample_code[ch][n-1];
+    e_last         = sample_code[ch][n-1] - sample_code[ch][n-2];
+    if (d_now >= threshold_now && d_last < threshold_last) begin
       return FORM_LEVEL;
     end
-    if (d_last >= threshold && e_now >= threshold && e_last < threshold) begin
+    if (d_last >= threshold_last && e_now >= threshold_now && e_last < threshold_last) begin
       return FORM_STEP;
     end
     return FORM_NONE;

@@ -7,11 +7,14 @@
   // ==========================================================================
   localparam int MIDWAIT_STEP = 300;
   localparam int MIDWAIT_PROBES = 2;
-  localparam int MIDWAIT_CASES = 7;
+  localparam int MIDWAIT_CASES = 9;
 
   // Counts are WAIT_REARM sample counts (1 at the first WAIT_REARM sample),
-  // or samples after the trigger sample when in_dead is set. The change is
-  // written at the edge before the slot edge of its sample.
+  // or samples after the trigger sample when in_dead is set. The change
+  // completes write_offset edges after the slot edge of sample change_at.
+  // With order_free set that edge is in the window where either value may be
+  // taken, and the probes may give the outcome of the new value or old_triggers
+  // and old_losses, that of the old one.
   typedef struct {
     string name;
     bit    step;
@@ -19,11 +22,15 @@
     int    dead_before;
     int    timeout_before;
     int    change_at;
+    int    write_offset;
     int    dead_after;
     int    timeout_after;
     int    probe_at[MIDWAIT_PROBES];
     bit    probe_triggers[MIDWAIT_PROBES];
     int    probes;
+    bit    order_free;
+    int    old_triggers;
+    int    old_losses;
   } midwait_t;
 
   int unsigned midwait_checked;
@@ -35,7 +42,11 @@
     value.dead_before    = 0;
     value.timeout_before = 200;
     value.dead_after     = 0;
+    value.write_offset   = -1;
     value.probes         = 2;
+    value.order_free     = 1'b0;
+    value.old_triggers   = 0;
+    value.old_losses     = 0;
     case (index)
       0: begin
         value.name           = "timeout lowered below the count";
@@ -53,13 +64,22 @@
         value.probes         = 1;
       end
       2: begin
-        value.name           = "timeout lowered to the count before its sample";
-        value.change_at      = 120;
+        value.name           = "timeout at the count, written one edge before its sample";
+        value.change_at      = 119;
+        value.timeout_after  = 119;
+        value.probe_at       = '{178, 0};
+        value.probe_triggers = '{1'b1, 1'b0};
+        value.probes         = 1;
+      end
+      3: begin
+        value.name           = "timeout at the count, written three edges after its sample";
+        value.change_at      = 119;
+        value.write_offset   = 3;
         value.timeout_after  = 119;
         value.probe_at       = '{178, 300};
         value.probe_triggers = '{1'b0, 1'b0};
       end
-      3: begin
+      4: begin
         value.name           = "timeout raised above the old one";
         value.timeout_before = 100;
         value.change_at      = 60;
@@ -67,14 +87,14 @@
         value.probe_at       = '{200, 340};
         value.probe_triggers = '{1'b0, 1'b1};
       end
-      4: begin
+      5: begin
         value.name           = "timeout set to 0";
         value.change_at      = 100;
         value.timeout_after  = 0;
         value.probe_at       = '{300, 4400};
         value.probe_triggers = '{1'b0, 1'b0};
       end
-      5: begin
+      6: begin
         value.name           = "DEAD_TIME lowered below the dead count";
         value.step           = 1'b0;
         value.in_dead        = 1'b1;
@@ -84,7 +104,7 @@
         value.probe_at       = '{150, 320};
         value.probe_triggers = '{1'b0, 1'b1};
       end
-      default: begin
+      7: begin
         value.name           = "DEAD_TIME lowered to end at its sample";
         value.step           = 1'b0;
         value.in_dead        = 1'b1;
@@ -94,6 +114,20 @@
         value.timeout_after  = 200;
         value.probe_at       = '{150, 320};
         value.probe_triggers = '{1'b0, 1'b1};
+      end
+      // Last of the run, because a trigger taken by one side alone shifts
+      // every later sequence number until the next seed
+      default: begin
+        value.name           = "timeout at the count, written one edge after its sample";
+        value.change_at      = 119;
+        value.write_offset   = 1;
+        value.timeout_after  = 119;
+        value.probe_at       = '{178, 0};
+        value.probe_triggers = '{1'b1, 1'b0};
+        value.probes         = 1;
+        value.order_free     = 1'b1;
+        value.old_triggers   = 2;
+        value.old_losses     = 1;
       end
     endcase
     return value;
@@ -173,7 +207,9 @@
       end_at = release_at + 400;
     end
     change = trigger + value.change_at + (value.in_dead ? 0 : dead - 1);
-    timing_write(ch, slot_edge(ch, change) - 1, value.dead_after, value.timeout_after);
+    records_held[ch] = value.order_free;
+    timing_write(ch, slot_edge(ch, change) + longint'(value.write_offset), value.dead_after,
+                 value.timeout_after);
 
     while (sample_code[ch].size() < end_at) begin
       @(posedge clk);
@@ -189,13 +225,50 @@
              ch, trigger, change);
     $display("rearm_midwait %s, channel %0d: %0d triggers and %0d losses (model %0d and %0d)",
              value.name, ch, dut_triggers, dut_losses, model_triggers, model_losses);
-    check(dut_triggers == expect_triggers && dut_losses == expect_losses, $sformatf(
-          "rearm_midwait %s, channel %0d: %0d triggers and %0d losses, the rule gives %0d and %0d",
-          value.name, ch, dut_triggers, dut_losses, expect_triggers, expect_losses));
-    check(model_triggers == expect_triggers && model_losses == expect_losses, $sformatf(
-          "rearm_midwait %s, channel %0d: model has %0d triggers and %0d losses, the rule gives %0d and %0d",
-          value.name, ch, model_triggers, model_losses, expect_triggers, expect_losses));
+    if (value.order_free) begin
+      check((dut_triggers == expect_triggers && dut_losses == expect_losses) ||
+              (dut_triggers == value.old_triggers && dut_losses == value.old_losses), $sformatf(
+            "rearm_midwait %s, channel %0d: %0d triggers and %0d losses, the rule gives %0d and %0d or %0d and %0d",
+            value.name, ch, dut_triggers, dut_losses, expect_triggers, expect_losses,
+            value.old_triggers, value.old_losses));
+      check((model_triggers == expect_triggers && model_losses == expect_losses) ||
+              (model_triggers == value.old_triggers && model_losses == value.old_losses),
+            $sformatf(
+            "rearm_midwait %s, channel %0d: model has %0d triggers and %0d losses, the rule gives %0d and %0d or %0d and %0d",
+            value.name, ch, model_triggers, model_losses, expect_triggers, expect_losses,
+            value.old_triggers, value.old_losses));
+    end else begin
+      check(dut_triggers == expect_triggers && dut_losses == expect_losses, $sformatf(
+            "rearm_midwait %s, channel %0d: %0d triggers and %0d losses, the rule gives %0d and %0d",
+            value.name, ch, dut_triggers, dut_losses, expect_triggers, expect_losses));
+      check(model_triggers == expect_triggers && model_losses == expect_losses, $sformatf(
+            "rearm_midwait %s, channel %0d: model has %0d triggers and %0d losses, the rule gives %0d and %0d",
+            value.name, ch, model_triggers, model_losses, expect_triggers, expect_losses));
+    end
     midwait_checked++;
+
+    // Records of an order-free case are compared only where both sides took
+    // the same value. Otherwise each side must have one record a trigger.
+    if (value.order_free) begin
+      if (dut_triggers == model_triggers) begin
+        records_held[ch] = 1'b0;
+        match_records(ch);
+      end else begin
+        check(dut_records[ch].size() == dut_triggers &&
+                model_records[ch].size() == model_triggers, $sformatf(
+              "rearm_midwait %s, channel %0d: %0d and %0d records held for %0d and %0d triggers",
+              value.name, ch, dut_records[ch].size(), model_records[ch].size(), dut_triggers,
+              model_triggers));
+        $display("rearm_midwait %s, channel %0d: the design took the %s value, the model the %s",
+                 value.name, ch, dut_triggers == expect_triggers ? "new" : "old",
+                 model_triggers == expect_triggers ? "new" : "old");
+        dut_records[ch].delete();
+        model_records[ch].delete();
+        records_held[ch]    = 1'b0;
+        counts_apart[ch][0] += dut_triggers - model_triggers;
+        counts_apart[ch][1] += dut_losses - model_losses;
+      end
+    end
 
     if (settings[ch].dead_time != 0 || settings[ch].rearm_timeout != 200) begin
       timing_write(ch, edge_now + 3, 0, 200);
@@ -272,5 +345,9 @@
       join
       wait_cycles(200);
     end
+
+    // A new run numbers the triggers from 0 again on both sides
+    stop_run();
+    start_run();
     midwait_idle();
   endtask
