@@ -157,7 +157,7 @@ branches have ended.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (25.3 minutes on an 8-core machine, see the
+command with one job per core (29.7 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -208,7 +208,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
 | L_min at T = 32, LONG = 64, PRE = 8 | | 789, and 788 refused | `make test`, all_channels_lmin |
 | Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.48% (300 us), and 48.72%, 48.81%, 48.61% and 48.44% in the four classification shards (1.6 ms each) | `make test`, sustained_rate, classification_0 to _3 |
-| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442, and 51,961 in the four classification shards), and 2,266 and 48,610 dead-time losses were counted | `make test`, sustained_rate, classification_0 to _3 |
+| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442, and 51,961 in the four classification shards), and 2,279 and 48,887 dead-time losses were counted, against 2,266 and 48,610 before the step rule | `make test`, sustained_rate, classification_0 to _3 |
 | Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,616 = 829 triggers + 769 counted losses + 18 pulses whose rise runs together with the one before (known issue), against 765 losses and 22 such pulses before the step rule; the second simulator's seed 1,679 = 844 + 820 + 12 + 3 on the fall of a larger pulse | `make test`, loss_accounting |
 | Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 51,961, no miss, from four shards of at least 12,500 records on seeds 22 to 25 (13,010, 13,034, 12,980 and 12,937) | `make test`, classification_0 to _3 and float_classification |
 | Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
@@ -254,15 +254,15 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_gain unit against the model: random decision streams at up to one per edge in any channel order, one channel on adjacent edges, energies at and around every window end and the range ends, random settings over their ranges and limits, commands and resets with decisions in flight | every A, G, limit pulse and busy equal to the model's at every edge | 12 of 12 pass (six tests in both simulators), 665,934 decisions in Verilator alone, among them 8,510 back-to-back steps of one channel | `make test`, gain_unit_* |
 | Compton mode and gain factor of the pulse generator | Klein-Nishina spectrum, smearing, scale, gain ramps and steps and the lock gain within stated standard errors, streams unchanged with the modes off | pass (about 400,000 draws a line, worst bin 2.3 standard errors, edge at 477.334 keV; the lock gain against brute-force counts of generated pulses, N_high / N_low 0.699 +- 0.036 against 0.7) | `make test`, pulsegen_check |
 | Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 439 macros, 532 comparisons and 10,670 port checks, 0 faults; 435 macros used at the ports, 4 compared only, each with its reason; every writable gain field written through the header's masks in range, and the limit flags of a tracked run checked through the header; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
-| Tests | all pass | 281 in the list: 280 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,059 checks | `make ci` (inside coverage) |
-| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_gain and cm_regs_gain 100% and 100% | `make ci` (coverage) |
-| Test plan cover points | every point | 302 of 304 hit, among them P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; a late decision and its cause hit by the release stage testbench (rel_unit_*), whose points of the same name the report counts with the top level's; 2 waived because the design prevents them (one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
+| Tests | all pass | 295 in the list: 294 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,350 checks | `make ci` (inside coverage) |
+| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_front 100% and 100% with the step rule and the re-arm timer | `make ci` (coverage) |
+| Test plan cover points | every point | 304 of 306 hit, among them a dead-time loss at an edge that only the step rule finds (239 hits) and a pile-up decision whose gate holds two edges closer than LAG (83 hits), P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; a late decision and its cause hit by the release stage testbench (rel_unit_*), whose points of the same name the report counts with the top level's; 2 waived because the design prevents them (one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
 | Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,631 s in the last run of make ci (844 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,619 s in the last run of make ci (1,631 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
 | Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 145 s, 642 s and 746 s beside coverage in make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
 | Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 253 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 62 in the table, every one run against its second-simulator test (595 s beside coverage in make ci): 59 killed, M20 and M54 shown equivalent and M16 waived; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,702 s (28.4 minutes) on 8 cores: lint and elab beside coverage with all 281 tests (the top-level coverage model built in 1,106 s beside the other branches, 165 s alone on a nearly idle machine with the same options, timed outside make, then gain_tracking and gain_settling, 490 and 486 s, the longest runs, with the four classification shards of 296 to 317 s beside them), the proofs (18 tasks, 17 passed and msr known not to close, release_t3 the longest at 1,631 s, gain proved in 253 s) and the 62 planted faults (595 s) beside it at a lower priority, each branch with a job server of its own. The run before the classification shards took 1,516 s (25.3 minutes) | `.ci/run` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 66 in the table, every one run against its second-simulator test (594 s beside coverage in make ci): 63 killed, M20 and M54 shown equivalent and M16 waived; M63 to M66 on the step rule and the re-arm timer of cm_front (two control, two data), all four killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,781 s (29.7 minutes) on 8 cores: lint and elab beside coverage with all 295 tests (gain_tracking and gain_settling the longest runs, 552 and 534 s, with the four classification shards of 327 to 337 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,619 s, gain proved in 295 s) and the 66 planted faults (594 s) beside it at a lower priority, each branch with a job server of its own. The run before took 1,702 s (28.4 minutes) | `.ci/run` |
 
 ## Known issues
 
@@ -401,11 +401,11 @@ corruption or hang.
   tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
   module of its own, as make synth does.
 - make ci is bound by the CPU time of its checks on 8 cores. In the last run
-  the top-level coverage model took 1,106 s to build beside the proofs, the
-  planted faults and the second simulator's tests (165 s alone on a nearly
-  idle machine), and the longest top-level runs, gain_tracking and gain_settling,
-  followed it with about 490 s each, while release_t3 took 1,631 s of its
-  2,400 s budget. The length of make ci therefore varies with the load of
+  the top-level coverage model was ready about 1,100 s after the start,
+  built beside the proofs, the planted faults and the second simulator's
+  tests (165 s alone on a nearly idle machine, in an earlier run), and the
+  longest top-level runs, gain_tracking and gain_settling, followed it with
+  552 and 534 s, while release_t3 took 1,619 s of its 2,400 s budget. The length of make ci therefore varies with the load of
   the machine by several minutes.
 - The fine-field proof of the release stage runs at four channels, queues
   of four and leads of at most 20 edges, with the spacing of 5 edges from
