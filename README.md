@@ -153,7 +153,7 @@ branches have ended.
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
 | `formal` | the four-channel proofs of the engine path, the fine-field proof of the release stage, the analyzer's window-count proofs at a reduced history and the gain loop proof of cm_gain (SymbiYosys), dv/formal |
-| `mutants` | 62 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
+| `mutants` | 66 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
@@ -439,8 +439,8 @@ corruption or hang.
 - cm_gain synthesized alone has +189.8 ps of setup slack before placement
   against the 188 ps of the 10% margin, on the window compares from the
   record into stage 1, and cm_regs alone +189.0 ps. In the synthesis of the
-  design and in both layouts the margin holds with more room (+227.3 ps for
-  the design, +199.9 ps and +411.4 ps at WC).
+  design the margin holds with more room (+197.0 ps), and the layouts of
+  both have +87.1 ps and +102.5 ps at WC.
 - The gain proof runs at four channels from reset, with the settings free
   but constant while a decision is in flight. A reset in mid-run is outside
   it, and the unit bench and gain_reset check it in simulation.
