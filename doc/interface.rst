@@ -1940,9 +1940,10 @@ writes refused for the banks are listed below.
      - ARM reads 1
 
 A MODEL or TREE_MAX write of 0 or above 64 is a range error as in section
-14.1. It raises no cause unless it is also refused for a reason that raises
-CFG_ERROR (section 14.1). A window read checked at the edge at which a swap
-makes its bank active is refused.
+14.1. It is not compared with TREE_MAX or the T_b of the banks, so it raises
+CFG_ERROR only when the first row of the table, or for TREE_MAX a clear IDLE,
+also refuses it. A window read checked at the edge at which a swap makes its
+bank active is refused.
 
 A model page write, a write of ARM = 1 and a SWAP_LO or SWAP_HI write are
 checked against the bank states, ARM and STATUS.IDLE at one edge of their
