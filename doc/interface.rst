@@ -330,9 +330,12 @@ clears the attempt flag whether or not RUN applies to n, and it is counted in
 CH_LOSSES only when RUN applies to n.
 Pulses that arrive on the tail of an earlier one are therefore counted, and
 PU_THR must be set below the rise over LAG samples of the smallest pulse to be
-counted. A pulse without a rising edge of its own (a DC step smaller than
-PU_THR, for example) takes the first rising edge of its dead period as its own
-edge, and that edge is not counted. For each sample n of the run, in state:
+counted. A pulse on the tail or the fall of an earlier one has its own rising
+edge when its rise lifts the one-sample step from below PU_THR to PU_THR or
+more (section 5.5). A pulse without a rising edge of its own (a DC step
+smaller than PU_THR, for example) takes the first rising edge of its dead
+period as its own edge, and that edge is not counted. For each sample n of
+the run, in state:
 
 .. list-table::
    :header-rows: 1
@@ -389,22 +392,38 @@ SHORT <= LONG and every tail start below LONG for enabled channels.
 
 The lagged derivative is d[n] = s[n] - s[n - LAG], with LAG from 1 to 8, and
 the step is e[n] = s[n] - s[n - 1]. Every sample before the seed is taken as
-s[n0], and d[n0 - 1] and e[n0 - 1] are taken as 0. Sample n is a rising edge
-when either of the following holds:
+s[n0], and d[n0 - 1] and e[n0 - 1] are taken as 0. A repeated sample
+(section 4.2) is not compared: it is never a rising edge, and for the sample
+after it, d[n - 1] and e[n - 1] are those of the last sample before it that
+is not repeated.
 
-- d[n] >= PU_THR and d[n - 1] < PU_THR,
-- d[n - 1] >= PU_THR, e[n] >= PU_THR and e[n - 1] < PU_THR.
-
-Each comparison uses the PU_THR taken at the sample compared, so d[n - 1] and
+Sample n is a derivative crossing when d[n] >= PU_THR and d[n - 1] < PU_THR,
+and a step crossing when e[n] >= PU_THR and e[n - 1] < PU_THR. Each
+comparison uses the PU_THR taken at the sample compared, so d[n - 1] and
 e[n - 1] are compared with the PU_THR of sample n - 1.
 
-The second rule finds a pulse that starts while the derivative of the pulse
-before is still at or above PU_THR, as it is when the pulse starts fewer than
-LAG samples after it. With LAG = 1 it never applies. Pulses whose rises run
-together, so that no step between them falls below PU_THR, give one rising
-edge and count as one pulse. A repeated sample (section 4.2) in a rise has a
-step of 0, so the next step of that rise can be a rising edge of the second
-rule. A pulse is pile-up when two or more rising edges fall in its long gate.
+Every crossing is a rising edge, except a crossing that completes the rising
+edge before it. A crossing at n completes the last rising edge m before it
+when the difference of the kind of n (e for a step crossing, d for a
+derivative crossing) is below PU_THR at m, no crossing of the kind of n falls
+between m and n, and
+
+- for a step crossing at n, d >= PU_THR at every sample from m to n - 1 that
+  is not repeated (the steep part of a rise that the derivative found first),
+- for a derivative crossing at n, n - m <= LAG - 1 (the step of m entering
+  d).
+
+With LAG = 1 the two kinds coincide. One rise therefore gives one rising
+edge when its first rising sample lands just above or just below PU_THR,
+when it starts with steps that do not shrink, and when it holds a repeated
+sample. A pulse whose rise lifts the step from below PU_THR to PU_THR or more
+has a rising edge of its own, also on the tail or the fall of an earlier
+pulse and whatever d does there, unless that step crossing completes the
+derivative crossing of the pulse before. Pulses whose rises run together, so
+that no step between them falls below PU_THR, give one rising edge and count
+as one pulse. A pulse whose rise, against the fall of an earlier pulse, never
+lifts the step to PU_THR has no rising edge of its own. A pulse is pile-up
+when two or more rising edges fall in its long gate.
 
 5.6 Sequence numbers and stamps
 -------------------------------
