@@ -402,8 +402,9 @@ and a step crossing when e[n] >= PU_THR and e[n - 1] < PU_THR. Each
 comparison uses the PU_THR taken at the sample compared, so d[n - 1] and
 e[n - 1] are compared with the PU_THR of sample n - 1.
 
-Every crossing is a rising edge, except a crossing that completes the rising
-edge before it. A crossing at n completes the last rising edge m before it
+Sample n is a rising edge when it is a crossing, of either kind, that does
+not complete the rising edge before it. A crossing at n completes the last
+rising edge m before it
 when the difference of the kind of n (e for a step crossing, d for a
 derivative crossing) is below PU_THR at m, no crossing of the kind of n falls
 between m and n, and
