@@ -404,10 +404,9 @@ e[n - 1] are compared with the PU_THR of sample n - 1.
 
 Sample n is a rising edge when it is a crossing, of either kind, that does
 not complete the rising edge before it. A crossing at n completes the last
-rising edge m before it
-when the difference of the kind of n (e for a step crossing, d for a
-derivative crossing) is below PU_THR at m, no crossing of the kind of n falls
-between m and n, and
+rising edge m before it when the difference of its own kind (e for a step
+crossing, d for a derivative crossing) is below PU_THR at m, no crossing of
+its kind falls between m and n, and
 
 - for a step crossing at n, d >= PU_THR at every sample from m to n - 1 that
   is not repeated (the steep part of a rise that the derivative found first),
