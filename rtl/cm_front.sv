@@ -61,6 +61,7 @@ module cm_front
   typedef struct packed {
     logic                      odd;
     logic                      age_two;
+    logic                      repeated;
     logic [SAMPLE_INDEX_W-1:0] index;
     logic [SAMPLE_W-1:0]       signal;
     logic [SAMPLE_W-1:0]       pre_tap;
@@ -71,6 +72,7 @@ module cm_front
   typedef struct packed {
     logic                       odd;
     logic                       age_two;
+    logic                       repeated;
     logic [SAMPLE_INDEX_W-1:0]  index;
     logic signed [SIGNED_W-1:0] level;
     logic signed [SIGNED_W-1:0] slope;
@@ -98,6 +100,8 @@ module cm_front
   logic           [1:0][         RUN_W-1:0] clean_run_q;
   logic           [1:0]                     above_q;
   logic           [1:0]                     step_above_q;
+  logic           [1:0]                     wait_step_q;
+  logic           [1:0]                     wait_lag_q;
   logic           [1:0][    EDGE_AGE_W-1:0] last_edge_age_q;
   logic           [1:0][    EDGE_AGE_W-1:0] second_edge_age_q;
   logic           [1:0]                     peak_open_q;
@@ -201,6 +205,7 @@ module cm_front
   always_comb begin
     stage1_d.odd       = ch0;
     stage1_d.age_two   = adc_front_sample_i.age_two;
+    stage1_d.repeated  = adc_front_sample_i.repeated;
     stage1_d.index     = adc_front_sample_i.index;
     stage1_d.signal    = signal0;
     stage1_d.pre_tap   = pre_tap0;
@@ -253,6 +258,7 @@ module cm_front
   always_comb begin
     stage2_d.odd = ch1;
     stage2_d.age_two = stage1_q.age_two;
+    stage2_d.repeated = stage1_q.repeated;
     stage2_d.index = stage1_q.index;
     stage2_d.level = $signed({1'b0, stage1_q.signal}) -
         $signed({1'b0, baseline1[BASELINE_W-1:BASELINE_FRAC]});
@@ -309,6 +315,7 @@ module cm_front
   logic [SAMPLE_W-1:0] rearm_threshold2;
   logic [SAMPLE_W-1:0] pileup_threshold2;
   logic [         4:0] pre2;
+  logic [         3:0] lag2;
   logic [         4:0] peak_window2;
   logic [  GATE_W-1:0] long2;
   logic [         3:0] shift2;
@@ -325,6 +332,7 @@ module cm_front
   assign rearm_threshold2  = regs_front_channel_i[ch2].rearm_threshold;
   assign pileup_threshold2 = regs_front_channel_i[ch2].pileup_threshold;
   assign pre2              = regs_front_channel_i[ch2].pre_trigger;
+  assign lag2              = regs_front_channel_i[ch2].deriv_lag;
   assign peak_window2      = regs_front_channel_i[ch2].peak_window;
   assign long2             = regs_front_channel_i[ch2].long_len;
   assign shift2            = regs_front_channel_i[ch2].baseline_shift;
@@ -337,13 +345,21 @@ module cm_front
   assign step_above        = stage2_q.step >= $signed({1'b0, pileup_threshold2});
 
   // ==========================================================================
-  // Stage 2: derivative rising edges
+  // Stage 2: rising edges
   // ==========================================================================
   logic                  above_before_seed;
   logic                  above_cur;
   logic                  step_above_cur;
-  logic                  lag_rising;
-  logic                  step_rising;
+  logic                  above_next;
+  logic                  step_above_next;
+  logic                  compared;
+  logic                  lag_crossing;
+  logic                  step_crossing;
+  logic                  wait_step_cur;
+  logic                  wait_lag_cur;
+  logic                  wait_step_next;
+  logic                  wait_lag_next;
+  logic                  lag_in_reach;
   logic                  rising;
   logic [EDGE_AGE_W-1:0] last_edge_cur;
   logic [EDGE_AGE_W-1:0] second_edge_cur;
@@ -357,12 +373,44 @@ module cm_front
   assign above_before_seed = pileup_threshold2 == '0;
   assign above_cur = seed2_q ? above_before_seed : above_q[ch2];
   assign step_above_cur = seed2_q ? above_before_seed : step_above_q[ch2];
+  assign wait_step_cur = !seed2_q && wait_step_q[ch2];
+  assign wait_lag_cur = !seed2_q && wait_lag_q[ch2];
 
-  // A pulse that starts less than LAG samples after the one before leaves
-  // the derivative above PU_THR, so only a new rise of the step shows it
-  assign lag_rising = above && !above_cur;
-  assign step_rising = above_cur && step_above && !step_above_cur;
-  assign rising = lag_rising || step_rising;
+  // A repeated sample keeps the comparisons of the sample before it
+  assign compared = !stage2_q.repeated;
+  assign above_next = compared ? above : above_cur;
+  assign step_above_next = compared ? step_above : step_above_cur;
+
+  assign lag_crossing = compared && above && !above_cur;
+  assign step_crossing = compared && step_above && !step_above_cur;
+
+  // n - m <= LAG - 1, where the stored age is n - 1 - m. The age register
+  // and LAG are compared directly so the term runs beside the threshold
+  // compares. The extra bit covers a saturated age and an unchecked LAG.
+  assign lag_in_reach = {1'b0, last_edge_age_q[ch2]} + (EDGE_AGE_W + 1)'(2) <=
+                        (EDGE_AGE_W + 1)'(lag2);
+
+  // A crossing that completes the edge before it is not a new edge
+  assign rising = (step_crossing && !wait_step_cur) ||
+                  (lag_crossing && !(wait_lag_cur && lag_in_reach));
+
+  // Completion state of the last edge
+  always_comb begin
+    wait_step_next = wait_step_cur;
+    wait_lag_next  = wait_lag_cur;
+    if (rising) begin
+      wait_step_next = !step_above;
+      wait_lag_next  = !above;
+    end else if (compared) begin
+      if (step_crossing || !above) begin
+        wait_step_next = 1'b0;
+      end
+      if (lag_crossing) begin
+        wait_lag_next = 1'b0;
+      end
+    end
+  end
+
   assign last_edge_cur = seed2_q ? EDGE_AGE_MAX : last_edge_age_q[ch2];
   assign second_edge_cur = seed2_q ? EDGE_AGE_MAX : second_edge_age_q[ch2];
 
@@ -569,6 +617,8 @@ module cm_front
         clean_run_q[ch]       <= '0;
         above_q[ch]           <= 1'b0;
         step_above_q[ch]      <= 1'b0;
+        wait_step_q[ch]       <= 1'b0;
+        wait_lag_q[ch]        <= 1'b0;
         last_edge_age_q[ch]   <= EDGE_AGE_MAX;
         second_edge_age_q[ch] <= EDGE_AGE_MAX;
         peak_open_q[ch]       <= 1'b0;
@@ -581,8 +631,10 @@ module cm_front
         attempt_q[ch]         <= attempt_next;
         timer_q[ch]           <= timer_next;
         clean_run_q[ch]       <= clean_run_next;
-        above_q[ch]           <= above;
-        step_above_q[ch]      <= step_above;
+        above_q[ch]           <= above_next;
+        step_above_q[ch]      <= step_above_next;
+        wait_step_q[ch]       <= wait_step_next;
+        wait_lag_q[ch]        <= wait_lag_next;
         last_edge_age_q[ch]   <= last_edge_next;
         second_edge_age_q[ch] <= second_edge_next;
         peak_open_q[ch]       <= peak_open_next;
