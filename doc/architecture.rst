@@ -133,13 +133,30 @@ wait.
 
 The step e[n] = s[n] - s[n - 1] is taken in stage 1 from history entry 1,
 which holds the channel's previous sample there in its true polarity, so it
-needs no tap of its own. Stage 2 compares the derivative and the step with
-PU_THR and keeps both results per channel for the next sample. A sample is a
-rising edge when the derivative rises to PU_THR, or when the step rises to
-PU_THR while the derivative of the sample before is at or above it. The
-second kind finds a pulse that starts less than LAG samples after the one
-before. The edge ages, the edge count, the own edge and the losses all take
-edges of either kind.
+needs no tap of its own. The sample's repeated mark is carried to stage 2.
+Stage 2 compares the derivative and the step with PU_THR and keeps both
+results per channel for the next sample. A derivative or step crossing is a
+rising edge unless it completes the last edge. Two flags per channel hold
+the completion state, one for an edge that a step crossing can complete and
+one for an edge that a derivative crossing can complete. They are given in
+the following table.
+
+============  ==================================  ================================
+Flag          Set at a rising edge when           Cleared when
+============  ==================================  ================================
+wait_step_q   e < PU_THR                          the next step crossing, or
+                                                  d < PU_THR at a compared sample
+wait_lag_q    d < PU_THR                          the next derivative crossing
+============  ==================================  ================================
+
+A step crossing with wait_step_q set completes the edge. A derivative
+crossing with wait_lag_q set completes it when the stored edge age is at
+most LAG - 2, which is n - m <= LAG - 1 taken from the age register and LAG
+without a counter of its own. Every rising edge loads both flags, and the
+seed clears them. A repeated sample is not compared, so it is never a rising
+edge and holds both comparisons and both flags, while the edge ages still
+advance by one. The edge ages, the edge count, the own edge and the losses
+take every rising edge.
 
 The two-bit rising-edge count of the long gate keeps counting
 through the whole dead period. It is loaded at the trigger sample with the
