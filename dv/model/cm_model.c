@@ -427,6 +427,10 @@ uint32_t cm_model_counter(int ch, int which) {
     case 4:  return chan->crossings_before;
     case 5:  return chan->crossings_after;
     case 6:  return chan->step_losses;
+    case 7:  return chan->step_fall_losses;
+    case 8:  return chan->step_completions;
+    case 9:  return chan->deriv_completions;
+    case 10: return chan->repeat_decisions;
     default: return 0;
   }
 }

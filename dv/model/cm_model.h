@@ -127,7 +127,13 @@ void cm_model_hist_preset(int bin, uint32_t count);
 // Expected per-channel counters: which = 0 triggers, 1 losses, 2 overruns,
 // 3 underruns, 4 pulses whose CFD crossing sample is at or before the trigger
 // sample, 5 pulses whose crossing sample is after it, 6 counted losses at
-// rising edges that only the step rule finds (not cleared by a counter write).
+// rising edges that are step crossings and not derivative crossings, 7 the
+// losses of 6 whose d[n - 1] is below PU_THR (a pulse on the fall of
+// another), 8 step crossings that complete a derivative-crossing edge and are
+// therefore no edge, 9 derivative crossings that complete a step-crossing
+// edge and are therefore no edge, 10 samples after a repeated sample that
+// would have been a crossing of a kind they are not, had the repeated sample
+// been compared. Only 0 to 3 are cleared by a counter write.
 uint32_t cm_model_counter(int ch, int which);
 
 // Next trigger (*kind 0) or counted dead-time loss (*kind 1) of channel ch,

@@ -276,6 +276,78 @@ static void finish_pulse(int ch) {
 }
 
 // ============================================================================
+// Rising edges
+// ============================================================================
+// Every comparison is made once, with the PU_THR of its own sample, and kept
+// for the next sample that is not repeated. A repeated sample is compared
+// only to count where leaving it out changes the crossings of the next one.
+static void rising_edge(cmm_channel_t *chan, const cmm_cfg_t *cfg, int64_t n, int32_t deriv,
+                        int32_t step_size, int repeated) {
+  cmm_sample_t *sample = &chan->history[n & (CMM_HISTORY - 1)];
+  int deriv_high = deriv >= cfg->pileup_threshold;
+  int step_high  = step_size >= cfg->pileup_threshold;
+  int by_deriv, by_step, step_completes, deriv_completes, rising;
+
+  sample->rising       = 0;
+  sample->step_only    = 0;
+  sample->step_on_fall = 0;
+
+  if (repeated) {
+    chan->prev_repeated     = 1;
+    chan->repeat_deriv_high = deriv_high;
+    chan->repeat_step_high  = step_high;
+    return;
+  }
+
+  // Crossings against the last sample that is not repeated
+  by_deriv = deriv_high && !chan->deriv_prev_high;
+  by_step  = step_high && !chan->step_prev_high;
+
+  // Completion of the last rising edge
+  step_completes  = 0;
+  deriv_completes = 0;
+  if (chan->edge_index >= 0) {
+    step_completes = by_step && !chan->edge_step_high && !chan->edge_step_crossed &&
+                     chan->edge_deriv_held;
+    deriv_completes = by_deriv && !chan->edge_deriv_high && !chan->edge_deriv_crossed &&
+                      n - chan->edge_index <= cfg->deriv_lag - 1;
+  }
+  rising = (by_step && !step_completes) || (by_deriv && !deriv_completes);
+
+  sample->rising       = (uint8_t)rising;
+  sample->step_only    = (uint8_t)(rising && by_step && !by_deriv);
+  sample->step_on_fall = (uint8_t)(rising && by_step && !by_deriv && !chan->deriv_prev_high);
+  if (!rising) {
+    chan->step_completions  += step_completes;
+    chan->deriv_completions += deriv_completes;
+  }
+
+  // Crossings that comparing the repeated sample would have made
+  if (chan->prev_repeated &&
+      ((step_high && !chan->repeat_step_high && !by_step) ||
+       (deriv_high && !chan->repeat_deriv_high && !by_deriv))) {
+    chan->repeat_decisions++;
+  }
+
+  // State after sample n
+  if (rising) {
+    chan->edge_index         = n;
+    chan->edge_deriv_high    = deriv_high;
+    chan->edge_step_high     = step_high;
+    chan->edge_step_crossed  = 0;
+    chan->edge_deriv_crossed = 0;
+    chan->edge_deriv_held    = deriv_high;
+  } else {
+    chan->edge_step_crossed  |= by_step;
+    chan->edge_deriv_crossed |= by_deriv;
+    chan->edge_deriv_held    &= deriv_high;
+  }
+  chan->deriv_prev_high = deriv_high;
+  chan->step_prev_high  = step_high;
+  chan->prev_repeated   = 0;
+}
+
+// ============================================================================
 // One sample of a run: baseline, pile-up and trigger state
 // ============================================================================
 static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
@@ -284,8 +356,7 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   int64_t n = chan->n;
   cmm_sample_t *sample = &chan->history[n & (CMM_HISTORY - 1)];
   int32_t s = cfg->polarity ? 16383 - code : code;
-  int32_t y, lagged, deriv, previous, step_size;
-  int deriv_high, step_high, by_deriv, by_step;
+  int32_t y, lagged, previous;
   int frozen = 0;
   int loss;
   int next   = chan->state;
@@ -296,6 +367,8 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
     chan->seed_s     = s;
     chan->deriv_prev_high = cfg->pileup_threshold == 0;
     chan->step_prev_high  = cfg->pileup_threshold == 0;
+    chan->prev_repeated   = 0;
+    chan->edge_index      = -1;
     chan->unfrozen   = 0;
     chan->state      = CMM_START;
     chan->attempt    = 0;
@@ -313,22 +386,8 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
   lagged = n - cfg->deriv_lag >= 0
                ? chan->history[(n - cfg->deriv_lag) & (CMM_HISTORY - 1)].s
                : chan->seed_s;
-  previous  = n >= 1 ? chan->history[(n - 1) & (CMM_HISTORY - 1)].s : chan->seed_s;
-  deriv     = s - lagged;
-  step_size = s - previous;
-
-  // Rising edge: the derivative crosses PU_THR, or, with the derivative still
-  // at or above it from the pulse before, the step does. Sample n - 1 keeps
-  // its comparisons with its own PU_THR, because a write between the two
-  // samples must not change them.
-  deriv_high = deriv >= cfg->pileup_threshold;
-  step_high  = step_size >= cfg->pileup_threshold;
-  by_deriv   = deriv_high && !chan->deriv_prev_high;
-  by_step    = chan->deriv_prev_high && step_high && !chan->step_prev_high;
-  sample->rising    = (uint8_t)(by_deriv || by_step);
-  sample->step_only = (uint8_t)(by_step && !by_deriv);
-  chan->deriv_prev_high = deriv_high;
-  chan->step_prev_high  = step_high;
+  previous = n >= 1 ? chan->history[(n - 1) & (CMM_HISTORY - 1)].s : chan->seed_s;
+  rising_edge(chan, cfg, n, s - lagged, s - previous, repeated);
 
   // Dead-period losses: every rising edge but the pulse's own
   loss = 0;
@@ -341,7 +400,8 @@ static void step(int ch, int64_t slot, int64_t port, int code, int repeated) {
       chan->attempt = 0;
       if (run_applies(slot)) {
         chan->losses++;
-        chan->step_losses += sample->step_only;
+        chan->step_losses      += sample->step_only;
+        chan->step_fall_losses += sample->step_on_fall;
         event_push(ch, port, 1);
       }
     }

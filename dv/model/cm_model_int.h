@@ -86,6 +86,7 @@ typedef struct {
   uint8_t repeated;
   uint8_t rising;
   uint8_t step_only;
+  uint8_t step_on_fall;
 } cmm_sample_t;
 
 typedef struct {
@@ -127,9 +128,22 @@ typedef struct {
   int     wait_count;
   int     own_pending;
   int32_t seed_s;
+  uint16_t seq;
+
+  // Rising-edge rule: comparisons of the last sample that is not repeated,
+  // of the last repeated sample, and of the last rising edge and the samples
+  // after it
   int     deriv_prev_high;
   int     step_prev_high;
-  uint16_t seq;
+  int     prev_repeated;
+  int     repeat_deriv_high;
+  int     repeat_step_high;
+  int64_t edge_index;
+  int     edge_deriv_high;
+  int     edge_step_high;
+  int     edge_step_crossed;
+  int     edge_deriv_crossed;
+  int     edge_deriv_held;
 
   // Pulse whose gate is still open
   int     open;
@@ -151,6 +165,10 @@ typedef struct {
   uint32_t crossings_after;
   uint32_t losses;
   uint32_t step_losses;
+  uint32_t step_fall_losses;
+  uint32_t step_completions;
+  uint32_t deriv_completions;
+  uint32_t repeat_decisions;
   uint32_t overruns;
   uint32_t underruns;
 
