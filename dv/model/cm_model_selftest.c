@@ -126,6 +126,11 @@ int main(void) {
   case_front_seed();
   case_front_timeout_write();
   case_front_threshold_write();
+  case_front_fall_pulse();
+  case_front_near_threshold();
+  case_front_repeat_rise();
+  case_front_slow_start();
+  case_front_step_edge();
   case_banks();
   case_bank_transfers();
   case_class_registers();

@@ -97,6 +97,11 @@ void case_front_hidden(void);
 void case_front_seed(void);
 void case_front_timeout_write(void);
 void case_front_threshold_write(void);
+void case_front_fall_pulse(void);
+void case_front_near_threshold(void);
+void case_front_repeat_rise(void);
+void case_front_slow_start(void);
+void case_front_step_edge(void);
 
 // Waveform request fates
 void case_wave_fates(void);

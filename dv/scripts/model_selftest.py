@@ -31,7 +31,7 @@ def main():
     program = out_dir / "cm_model_selftest"
     compiler = os.environ.get("CC", "cc")
     sources = SOURCES + model_sources()
-    build = [compiler, "-std=c99", "-O2", "-Wall", "-Wextra", "-Werror", "-o", str(program)] + sources
+    build = [compiler, "-std=c99", "-O2", "-Wall", "-Wextra", "-Werror", "-o", str(program)] + sources + ["-lm"]
     if subprocess.run(build).returncode != 0:
         print("TEST FAILED: self-test does not build")
         return 1
