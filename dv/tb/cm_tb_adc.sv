@@ -31,6 +31,9 @@ module cm_tb_adc
   bit                          log_codes;
   int                          codes            [NUM_CHANNELS][$];
 
+  // Codes that replace the generator's on the channel's next regular samples
+  int                          driven           [NUM_CHANNELS][$];
+
   // Arrival edge parity of every channel; bit c set puts channel c on odd edges
   function automatic void set_phase(bit [NUM_CHANNELS-1:0] parity);
     phase = parity;
@@ -90,6 +93,7 @@ module cm_tb_adc
         adc_valid[ch]  = 1'b0;
         if (regular) begin
           code = pg_next(ch);
+          if (driven[ch].size() > 0) code = driven[ch].pop_front();
           if (first_edge[ch] < 0) first_edge[ch] = arrival;
           if (log_codes) codes[ch].push_back(code);
           if (underruns_pending[ch] > 0) begin

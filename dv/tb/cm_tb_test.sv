@@ -81,6 +81,7 @@ module cm_tb_test
 
   `include "cm_tb_test_front.svh"
   `include "cm_tb_test_front_close.svh"
+  `include "cm_tb_test_front_rise.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
@@ -195,6 +196,8 @@ module cm_tb_test
     TEST_GAIN_RESET,
     TEST_REARM_TIMEOUT_MIDWAIT,
     TEST_PILEUP_CLOSE_PAIR,
+    TEST_PILEUP_ON_FALL,
+    TEST_ONE_EDGE_PER_RISE,
     TEST_NONE
   } test_e;
 
@@ -277,6 +280,8 @@ module cm_tb_test
       "gain_reset":               return TEST_GAIN_RESET;
       "rearm_timeout_midwait":    return TEST_REARM_TIMEOUT_MIDWAIT;
       "pileup_close_pair":        return TEST_PILEUP_CLOSE_PAIR;
+      "pileup_on_fall":           return TEST_PILEUP_ON_FALL;
+      "one_edge_per_rise":        return TEST_ONE_EDGE_PER_RISE;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -438,6 +443,18 @@ module cm_tb_test
   initial begin : p_pileup_close_pair
     wait (run_test == TEST_PILEUP_CLOSE_PAIR);
     pileup_close_pair();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_pileup_on_fall
+    wait (run_test == TEST_PILEUP_ON_FALL);
+    pileup_on_fall();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_one_edge_per_rise
+    wait (run_test == TEST_ONE_EDGE_PER_RISE);
+    one_edge_per_rise();
     run_done = 1'b1;
   end
 
