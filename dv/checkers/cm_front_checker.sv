@@ -50,6 +50,7 @@ module cm_front_checker
   localparam int unsigned EVENT_BOUND = 2 * PEAK_WIN_MAX + 4;
   localparam int unsigned SINCE_W = DEAD_TIME_W + 2;
   localparam int unsigned EDGE_AGE_W = 6;
+  localparam int unsigned LAG_INDEX_W = $clog2(LAG_MAX);
   localparam int unsigned WAIT_COUNT_W = REARM_TIMEOUT_W + 1;
   localparam int unsigned GATE_COUNT_W = GATE_W + 1;
   localparam logic [EDGE_AGE_W-1:0] EDGE_AGE_MAX = '1;
@@ -88,18 +89,23 @@ module cm_front_checker
   // ==========================================================================
   // Samples at stage 2
   // ==========================================================================
-  // The polarity-corrected sample of the stream, delayed to the stage 2 edge
-  // of the design, gives the step without the design's history
+  // The polarity-corrected sample of the stream and its repeated mark,
+  // delayed to the stage 2 edge of the design, give the derivative and the
+  // step without the design's history
   logic [SAMPLE_W-1:0] signal_in;
   logic [SAMPLE_W-1:0] signal_delay1_q;
   logic [SAMPLE_W-1:0] signal_delay2_q;
+  logic                repeated_delay1_q;
+  logic                repeated_delay2_q;
 
   assign signal_in = regs_front_channel_i[adc_front_sample_i.odd].polarity ?
                      ~adc_front_sample_i.code : adc_front_sample_i.code;
 
   always_ff @(posedge clk_i) begin
-    signal_delay1_q <= signal_in;
-    signal_delay2_q <= signal_delay1_q;
+    signal_delay1_q   <= signal_in;
+    signal_delay2_q   <= signal_delay1_q;
+    repeated_delay1_q <= adc_front_sample_i.repeated;
+    repeated_delay2_q <= repeated_delay1_q;
   end
 
   // ==========================================================================
@@ -243,49 +249,88 @@ module cm_front_checker
     // Dead period and losses
     // ------------------------------------------------------------------------
     // Rising edges, the dead period and the own edge are rebuilt here from
-    // the derivative, the stream, the trigger and ARMED alone
-    logic                           sample;
-    logic signed [    SIGNED_W-1:0] threshold;
-    logic signed [    SIGNED_W-1:0] step_now;
-    logic                           slope_high;
-    logic                           step_high;
-    logic                           slope_before_high;
-    logic                           step_before_high;
-    logic                           lag_edge;
-    logic                           step_edge;
-    logic                           rule_edge;
-    logic                           rising;
-    logic                           sample_delay1_q;
-    logic                           sample_delay2_q;
-    logic                           unbroken;
-    logic                           unbroken_q;
-    logic        [    SAMPLE_W-1:0] signal_q;
-    logic                           slope_high_q;
-    logic                           step_high_q;
-    logic        [  EDGE_AGE_W-1:0] edge_age_q;
-    logic                           in_dead_q;
-    logic                           own_seen_q;
-    logic        [WAIT_COUNT_W-1:0] wait_count_q;
-    logic        [  WAIT_COUNT_W:0] wait_position;
-    logic        [WAIT_COUNT_W-1:0] timeout;
-    logic                           timeout_due;
-    logic                           loss_expected_q;
+    // the stream, the seed, the trigger and ARMED alone
+    logic                                         sample;
+    logic                                         compared;
+    logic        [ LAG_INDEX_W-1:0]               lag_index;
+    logic        [    EDGE_AGE_W:0]               lag_last;
+    logic        [    EDGE_AGE_W:0]               edge_distance;
+    logic signed [    SIGNED_W-1:0]               threshold;
+    logic signed [    SIGNED_W-1:0]               slope_now;
+    logic signed [    SIGNED_W-1:0]               step_now;
+    logic                                         slope_high;
+    logic                                         step_high;
+    logic                                         slope_before_high;
+    logic                                         step_before_high;
+    logic                                         slope_cross;
+    logic                                         step_cross;
+    logic                                         slope_completes;
+    logic                                         step_completes;
+    logic                                         lag_edge;
+    logic                                         step_edge;
+    logic                                         rule_edge;
+    logic                                         rising;
+    logic                                         sample_delay1_q;
+    logic                                         sample_delay2_q;
+    logic                                         unbroken;
+    logic                                         unbroken_q;
+    logic        [     LAG_MAX-1:0][SAMPLE_W-1:0] history_q;
+    logic                                         slope_high_q;
+    logic                                         step_high_q;
+    logic                                         repeated_last_q;
+    logic                                         edge_seen_q;
+    logic                                         edge_slope_low_q;
+    logic                                         edge_step_low_q;
+    logic                                         slope_between_q;
+    logic                                         step_between_q;
+    logic                                         slope_held_q;
+    logic        [  EDGE_AGE_W-1:0]               edge_age_q;
+    logic                                         in_dead_q;
+    logic                                         own_seen_q;
+    logic        [WAIT_COUNT_W-1:0]               wait_count_q;
+    logic        [  WAIT_COUNT_W:0]               wait_position;
+    logic        [WAIT_COUNT_W-1:0]               timeout;
+    logic                                         timeout_due;
+    logic                                         loss_expected_q;
 
-    assign sample = update_i && update_odd_i == Odd;
+    assign sample    = update_i && update_odd_i == Odd;
+    assign compared  = !repeated_delay2_q;
     assign threshold = $signed({1'b0, regs_front_channel_i[ch].pileup_threshold});
 
-    // s[n0 - 1] is s[n0], and d[n0 - 1] and e[n0 - 1] are 0
-    assign step_now = seed_i ? '0 : $signed({1'b0, signal_delay2_q}) - $signed({1'b0, signal_q});
+    // Clamped to keep the tap in range. A LAG outside 1 to 8 fails the gate
+    // rules above.
+    assign lag_index = regs_front_channel_i[ch].deriv_lag == '0 ? '0 :
+                       regs_front_channel_i[ch].deriv_lag > 4'(LAG_MAX) ?
+                       LAG_INDEX_W'(LAG_MAX - 1) :
+                       LAG_INDEX_W'(regs_front_channel_i[ch].deriv_lag - 4'd1);
+    assign lag_last  = (EDGE_AGE_W + 1)'(lag_index);
 
-    // Sample n - 1 keeps its comparisons with its own PU_THR, taken here when
-    // that sample was checked, so a write between two samples cannot move them
-    assign slope_high        = slope_i >= threshold;
+    // Every sample before the seed is s[n0], so d[n0] and e[n0] are 0
+    assign slope_now = seed_i ? '0 :
+                       $signed({1'b0, signal_delay2_q}) - $signed({1'b0, history_q[lag_index]});
+    assign step_now  = seed_i ? '0 :
+                       $signed({1'b0, signal_delay2_q}) - $signed({1'b0, history_q[0]});
+
+    // The previous comparisons are those of the last sample that was not
+    // repeated, each made with its own PU_THR, so a write between two samples
+    // cannot move them. d[n0 - 1] and e[n0 - 1] are 0.
+    assign slope_high        = slope_now >= threshold;
     assign step_high         = step_now >= threshold;
     assign slope_before_high = seed_i ? SIGNED_W'(0) >= threshold : slope_high_q;
     assign step_before_high  = seed_i ? SIGNED_W'(0) >= threshold : step_high_q;
 
-    assign lag_edge = slope_high && !slope_before_high;
-    assign step_edge = slope_before_high && step_high && !step_before_high;
+    assign slope_cross = compared && slope_high && !slope_before_high;
+    assign step_cross  = compared && step_high && !step_before_high;
+
+    // Completion of the last rising edge m, with n - m counted in slots
+    assign edge_distance   = (EDGE_AGE_W + 1)'(edge_age_q) + (EDGE_AGE_W + 1)'(1);
+    assign slope_completes = slope_cross && edge_seen_q && edge_slope_low_q && !slope_between_q &&
+                             edge_distance <= lag_last;
+    assign step_completes  = step_cross && edge_seen_q && edge_step_low_q && !step_between_q &&
+                             slope_held_q;
+
+    assign lag_edge  = slope_cross && !slope_completes;
+    assign step_edge = step_cross && !step_completes;
     assign rule_edge = lag_edge || step_edge;
 
     // The design's history holds the channel's own samples only while every
@@ -307,18 +352,45 @@ module cm_front_checker
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        unbroken_q   <= 1'b0;
-        signal_q     <= '0;
-        slope_high_q <= 1'b0;
-        step_high_q  <= 1'b0;
-        edge_age_q   <= EDGE_AGE_MAX;
-        in_dead_q    <= 1'b0;
-        own_seen_q   <= 1'b0;
+        unbroken_q       <= 1'b0;
+        history_q        <= '0;
+        slope_high_q     <= 1'b0;
+        step_high_q      <= 1'b0;
+        repeated_last_q  <= 1'b0;
+        edge_seen_q      <= 1'b0;
+        edge_slope_low_q <= 1'b0;
+        edge_step_low_q  <= 1'b0;
+        slope_between_q  <= 1'b0;
+        step_between_q   <= 1'b0;
+        slope_held_q     <= 1'b0;
+        edge_age_q       <= EDGE_AGE_MAX;
+        in_dead_q        <= 1'b0;
+        own_seen_q       <= 1'b0;
       end else if (sample) begin
-        unbroken_q   <= unbroken;
-        signal_q     <= signal_delay2_q;
-        slope_high_q <= slope_high;
-        step_high_q  <= step_high;
+        unbroken_q      <= unbroken;
+        history_q       <= seed_i ? {LAG_MAX{signal_delay2_q}} :
+                                    {history_q[LAG_MAX-2:0], signal_delay2_q};
+        repeated_last_q <= !compared;
+
+        // State of the last rising edge, left alone by repeated samples
+        if (compared) begin
+          slope_high_q <= slope_high;
+          step_high_q  <= step_high;
+          if (rising) begin
+            edge_seen_q      <= 1'b1;
+            edge_slope_low_q <= !slope_high;
+            edge_step_low_q  <= !step_high;
+            slope_between_q  <= 1'b0;
+            step_between_q   <= 1'b0;
+            slope_held_q     <= slope_high;
+          end else begin
+            edge_seen_q     <= edge_seen_q && !seed_i;
+            slope_between_q <= slope_between_q || slope_cross;
+            step_between_q  <= step_between_q || step_cross;
+            slope_held_q    <= slope_held_q && slope_high;
+          end
+        end
+
         if (rising) begin
           edge_age_q <= '0;
         end else if (seed_i) begin
@@ -478,6 +550,29 @@ module cm_front_checker
 
     cover_step_edge_loss :
     cover property (@(posedge clk_i) disable iff (!rst_ni) sample && unbroken && step_edge && loss_i);
+
+    // Completions, and a derivative crossing just past the window
+    cover_step_completes_lag_edge :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) sample && unbroken && step_completes);
+
+    cover_lag_completes_step_edge :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && unbroken && slope_completes && edge_distance == lag_last);
+
+    // Alone, such a crossing needs a repeated sample between m and n
+    cover_lag_edge_after_window :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && unbroken && lag_edge && !step_cross && edge_seen_q && edge_slope_low_q &&
+      !slope_between_q && edge_distance == lag_last + (EDGE_AGE_W + 1)'(1));
+
+    // A pulse found on the fall of the one before
+    cover_step_loss_on_fall :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && unbroken && step_edge && !slope_cross && !slope_before_high && loss_i);
+
+    cover_repeat_in_rise :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sample && unbroken && compared && repeated_last_q && step_before_high && step_high);
 
     // A timeout written during the wait below the samples already waited
     cover_timeout_passed :
