@@ -354,7 +354,6 @@ module tb_cm_pair;
   // Every code driven since the start, indexed as the generator counts them
   int     sample_code    [DRIVEN] [$];
   longint sample_port    [DRIVEN] [$];
-  int     sample_pileup  [DRIVEN] [$];
 
   function automatic int next_spacing();
     int draw;
@@ -569,9 +568,9 @@ module tb_cm_pair;
         if (next_arrival[ch] == k + 1) begin
           int code;
           code = pg_next(ch);
+          rule_sample(ch, k + 1, code);
           sample_code[ch].push_back(code);
           sample_port[ch].push_back(k + 1);
-          sample_pileup[ch].push_back(settings[ch].pileup_threshold);
           adc_valid[ch] <= 1'b1;
           adc_data[ch]  <= SAMPLE_W'(code);
           cm_model_sample(ch, k + 1, code);
@@ -801,6 +800,8 @@ module tb_cm_pair;
     port = sample_port[ch][last] + 2 * (longint'(n) - longint'(last));
     return (port + 1) % 2 == longint'(ch) ? port + 1 : port + 2;
   endfunction
+
+  `include "tb_cm_pair_edges.svh"
 
   `include "tb_cm_pair_close_rise.svh"
 

@@ -3,12 +3,8 @@
 // ============================================================================
 
   // ==========================================================================
-  // Rising edges of the sampled waveform
+  // Counts over the groups
   // ==========================================================================
-  localparam int FORM_NONE = 0;
-  localparam int FORM_LEVEL = 1;
-  localparam int FORM_STEP = 2;
-
   int unsigned rise_level;
   int unsigned rise_step;
   int unsigned rise_together;
@@ -17,43 +13,6 @@
   int unsigned rise_checked;
   int unsigned rise_pileups;
   int unsigned rise_losses;
-
-  // POLARITY is 0 in these runs, so s is the code. Every sample read lies
-  // well after the seed of the run. Samples n - 1 and n are each compared
-  // with the PU_THR written when they arrived, which is the value at their
-  // slot edges because PU_THR changes here only while the unit is idle.
-  function automatic int edge_form(input int ch, input int n);
-    int lag;
-    int threshold_now;
-    int threshold_last;
-    int d_now;
-    int d_last;
-    int e_now;
-    int e_last;
-    lag            = settings[ch].deriv_lag;
-    threshold_now  = sample_pileup[ch][n];
-    threshold_last = sample_pileup[ch][n-1];
-    d_now          = sample_code[ch][n] - sample_code[ch][n-lag];
-    d_last         = sample_code[ch][n-1] - sample_code[ch][n-1-lag];
-    e_now          = sample_code[ch][n] - sample_code[ch][n-1];
-    e_last         = sample_code[ch][n-1] - sample_code[ch][n-2];
-    if (d_now >= threshold_now && d_last < threshold_last) begin
-      return FORM_LEVEL;
-    end
-    if (d_last >= threshold_last && e_now >= threshold_now && e_last < threshold_last) begin
-      return FORM_STEP;
-    end
-    return FORM_NONE;
-  endfunction
-
-  function automatic int edges_between(input int ch, input int low, input int high);
-    int count;
-    count = 0;
-    for (int n = low; n <= high; n++) begin
-      count += int'(edge_form(ch, n) != FORM_NONE);
-    end
-    return count;
-  endfunction
 
   // Dead period of the trigger at sample trigger, whose baseline stays at
   // `baseline` until the channel is ARMED again. Returns its losses, or -1
