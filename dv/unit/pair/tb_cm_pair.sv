@@ -355,6 +355,11 @@ module tb_cm_pair;
   int     sample_code    [DRIVEN] [$];
   longint sample_port    [DRIVEN] [$];
 
+  // Codes planned by a test replace the generator's, each with the spacing
+  // to the next arrival
+  int     planned_code   [DRIVEN] [$];
+  int     planned_gap    [DRIVEN] [$];
+
   function automatic int next_spacing();
     int draw;
     draw = $urandom_range(199);
@@ -384,6 +389,7 @@ module tb_cm_pair;
   longint      stop_edge;
   logic        front_busy_last;
   longint      front_busy_rise;
+  longint      loss_edges      [DRIVEN]       [            $];
 
   function automatic pulse_t unpack_record(input int unsigned words[10]);
     logic [63:0] word[EVENT_WORDS];
@@ -540,6 +546,9 @@ module tb_cm_pair;
       for (int ch = 0; ch < 2; ch++) begin
         dut_counts[2*PAIR+ch][0] += front_trigger[ch];
         dut_counts[2*PAIR+ch][1] += front_loss[ch];
+        if (front_loss[ch]) begin
+          loss_edges[ch].push_back(k);
+        end
       end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         dut_counts[ch][2] += overrun[ch];
@@ -567,14 +576,20 @@ module tb_cm_pair;
       for (int ch = 0; ch < DRIVEN; ch++) begin
         if (next_arrival[ch] == k + 1) begin
           int code;
+          int gap;
           code = pg_next(ch);
+          gap  = next_spacing();
+          if (planned_code[ch].size() > 0) begin
+            code = planned_code[ch].pop_front();
+            gap  = planned_gap[ch].pop_front();
+          end
           rule_sample(ch, k + 1, code);
           sample_code[ch].push_back(code);
           sample_port[ch].push_back(k + 1);
           adc_valid[ch] <= 1'b1;
           adc_data[ch]  <= SAMPLE_W'(code);
           cm_model_sample(ch, k + 1, code);
-          next_arrival[ch] += longint'(next_spacing());
+          next_arrival[ch] += longint'(gap);
         end else begin
           adc_valid[ch] <= 1'b0;
           adc_data[ch]  <= SAMPLE_W'($urandom());
@@ -813,6 +828,8 @@ module tb_cm_pair;
 
   `include "tb_cm_pair_idle_write.svh"
 
+  `include "tb_cm_pair_rise_cases.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -939,6 +956,18 @@ module tb_cm_pair;
           pg_set(ch, "noise_rms", 0.0);
         end
       end
+      "fall_edge", "one_edge_rise", "repeat_rise", "slow_start", "complete_window": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          pg_set(ch, "noise_rms", 0.0);
+        end
+        if (test_name == "slow_start") begin
+          settings[1].deriv_lag = 4;
+        end
+        if (test_name == "complete_window") begin
+          settings[0].deriv_lag = 4;
+          settings[1].deriv_lag = 8;
+        end
+      end
       "rearm_loss": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           settings[ch].threshold        = 80;
@@ -1009,6 +1038,11 @@ module tb_cm_pair;
       "long_wait": long_wait();
       "seed_step": seed_step();
       "idle_threshold": idle_threshold();
+      "fall_edge": fall_edge();
+      "one_edge_rise": one_edge_rise();
+      "repeat_rise": repeat_rise();
+      "slow_start": slow_start();
+      "complete_window": complete_window();
       "late_first_sample": begin
         wait_cycles(2000);
         single_pulses(8, 300, 3000);
@@ -1137,6 +1171,20 @@ module tb_cm_pair;
       "seed_step":
       check(seed_step_runs == SEED_STEP_RUNS && seed_step_drops[0] > 0 && seed_step_drops[1] > 0,
             "a run did not start, or no seed was below the sample before it");
+      "fall_edge", "one_edge_rise", "repeat_rise", "slow_start", "complete_window": begin
+        int losses;
+        int underruns;
+        losses    = test_name == "fall_edge" ? 6 : test_name == "complete_window" ? 8 : 0;
+        underruns = test_name == "repeat_rise" ? 6 : test_name == "complete_window" ? 2 : 0;
+        check(groups_checked == DRIVEN * GROUP_COUNT, "a group was not checked");
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          check(model_counts[ch][0] == 6 && model_counts[ch][1] == losses &&
+                  model_counts[ch][3] == underruns, $sformatf(
+                "channel %0d: %0d triggers, %0d losses and %0d underruns, 6, %0d and %0d expected",
+                ch, model_counts[ch][0], model_counts[ch][1], model_counts[ch][3], losses,
+                underruns));
+        end
+      end
       "tail":
       for (int ch = 0; ch < DRIVEN; ch++) begin
         check(model_counts[ch][0] == 12 && model_counts[ch][1] == 18, $sformatf(
