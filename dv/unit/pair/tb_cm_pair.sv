@@ -717,15 +717,16 @@ module tb_cm_pair;
   endtask
 
   // Noise-free levels built from steps, LAG 3. The trigger at 0 holds y at
-  // 100 through the dead time. Near its end y steps down so that the last
-  // but one DEAD sample is a loss, and the first WAIT_REARM sample is a
-  // rising edge with y below REARM (55 < 60), so that sample must not re-arm.
-  // The next sample at 100 would trigger a channel re-armed there. The steps
-  // of 30 into the last DEAD sample and of 45 into the second WAIT_REARM
-  // sample are rising edges of the second form, because d of the sample
-  // before is 30 and 25, so a group has four losses.
+  // 100 through the dead time. Near its end y steps down below REARM, then
+  // up by 60 into the last but one DEAD sample (d = 20), an edge of both
+  // kinds and a loss that clears the attempt flag. The last DEAD sample
+  // (60) does not set it again. The first WAIT_REARM sample is a derivative
+  // crossing (d = 45) with y below REARM (55 < 60), and an edge because d
+  // was at PU_THR at the edge before, so that sample must not re-arm. The
+  // next sample at 100 would trigger a channel re-armed there. Its step
+  // crossing completes the edge before, so a group has two losses.
   task automatic rearm_loss_levels(input int count);
-    int levels[10] = '{100, 15, 0, 45, 30, 30, 60, 55, 100, 0};
+    int levels[10] = '{100, 45, 50, 55, 10, 70, 60, 55, 100, 0};
     int offsets[10];
     for (int i = 0; i < 10; i++) begin
       offsets[i] = i == 0 ? 0 : int'(dead_time[0]) - 7 + i;
@@ -1159,8 +1160,8 @@ module tb_cm_pair;
       end
       "rearm_loss":
       for (int ch = 0; ch < DRIVEN; ch++) begin
-        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 24, $sformatf(
-              "channel %0d: %0d triggers and %0d losses, 12 and 24 expected", ch,
+        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 12, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 12 and 12 expected", ch,
               model_counts[ch][0], model_counts[ch][1]));
       end
       "close_rise":
