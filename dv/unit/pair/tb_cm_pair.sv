@@ -354,7 +354,11 @@ module tb_cm_pair;
   // Every code driven since the start, indexed as the generator counts them
   int     sample_code    [DRIVEN] [$];
   longint sample_port    [DRIVEN] [$];
-  int     sample_pileup  [DRIVEN] [$];
+
+  // Codes planned by a test replace the generator's, each with the spacing
+  // to the next arrival
+  int     planned_code   [DRIVEN] [$];
+  int     planned_gap    [DRIVEN] [$];
 
   function automatic int next_spacing();
     int draw;
@@ -385,6 +389,7 @@ module tb_cm_pair;
   longint      stop_edge;
   logic        front_busy_last;
   longint      front_busy_rise;
+  longint      loss_edges      [DRIVEN]       [            $];
 
   function automatic pulse_t unpack_record(input int unsigned words[10]);
     logic [63:0] word[EVENT_WORDS];
@@ -541,6 +546,9 @@ module tb_cm_pair;
       for (int ch = 0; ch < 2; ch++) begin
         dut_counts[2*PAIR+ch][0] += front_trigger[ch];
         dut_counts[2*PAIR+ch][1] += front_loss[ch];
+        if (front_loss[ch]) begin
+          loss_edges[ch].push_back(k);
+        end
       end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         dut_counts[ch][2] += overrun[ch];
@@ -568,14 +576,20 @@ module tb_cm_pair;
       for (int ch = 0; ch < DRIVEN; ch++) begin
         if (next_arrival[ch] == k + 1) begin
           int code;
+          int gap;
           code = pg_next(ch);
+          gap  = next_spacing();
+          if (planned_code[ch].size() > 0) begin
+            code = planned_code[ch].pop_front();
+            gap  = planned_gap[ch].pop_front();
+          end
+          rule_sample(ch, k + 1, code);
           sample_code[ch].push_back(code);
           sample_port[ch].push_back(k + 1);
-          sample_pileup[ch].push_back(settings[ch].pileup_threshold);
           adc_valid[ch] <= 1'b1;
           adc_data[ch]  <= SAMPLE_W'(code);
           cm_model_sample(ch, k + 1, code);
-          next_arrival[ch] += longint'(next_spacing());
+          next_arrival[ch] += longint'(gap);
         end else begin
           adc_valid[ch] <= 1'b0;
           adc_data[ch]  <= SAMPLE_W'($urandom());
@@ -703,15 +717,16 @@ module tb_cm_pair;
   endtask
 
   // Noise-free levels built from steps, LAG 3. The trigger at 0 holds y at
-  // 100 through the dead time. Near its end y steps down so that the last
-  // but one DEAD sample is a loss, and the first WAIT_REARM sample is a
-  // rising edge with y below REARM (55 < 60), so that sample must not re-arm.
-  // The next sample at 100 would trigger a channel re-armed there. The steps
-  // of 30 into the last DEAD sample and of 45 into the second WAIT_REARM
-  // sample are rising edges of the second form, because d of the sample
-  // before is 30 and 25, so a group has four losses.
+  // 100 through the dead time. Near its end y steps down below REARM, then
+  // up by 60 into the last but one DEAD sample (d = 20), an edge of both
+  // kinds and a loss that clears the attempt flag. The last DEAD sample
+  // (60) does not set it again. The first WAIT_REARM sample is a derivative
+  // crossing (d = 45) with y below REARM (55 < 60), and an edge because d
+  // was at PU_THR at the edge before, so that sample must not re-arm. The
+  // next sample at 100 would trigger a channel re-armed there. Its step
+  // crossing completes the edge before, so a group has two losses.
   task automatic rearm_loss_levels(input int count);
-    int levels[10] = '{100, 15, 0, 45, 30, 30, 60, 55, 100, 0};
+    int levels[10] = '{100, 45, 50, 55, 10, 70, 60, 55, 100, 0};
     int offsets[10];
     for (int i = 0; i < 10; i++) begin
       offsets[i] = i == 0 ? 0 : int'(dead_time[0]) - 7 + i;
@@ -802,6 +817,8 @@ module tb_cm_pair;
     return (port + 1) % 2 == longint'(ch) ? port + 1 : port + 2;
   endfunction
 
+  `include "tb_cm_pair_edges.svh"
+
   `include "tb_cm_pair_close_rise.svh"
 
   `include "tb_cm_pair_rearm_midwait.svh"
@@ -811,6 +828,8 @@ module tb_cm_pair;
   `include "tb_cm_pair_seed_step.svh"
 
   `include "tb_cm_pair_idle_write.svh"
+
+  `include "tb_cm_pair_rise_cases.svh"
 
   // ==========================================================================
   // Sequence
@@ -938,6 +957,18 @@ module tb_cm_pair;
           pg_set(ch, "noise_rms", 0.0);
         end
       end
+      "fall_edge", "one_edge_rise", "repeat_rise", "slow_start", "complete_window": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          pg_set(ch, "noise_rms", 0.0);
+        end
+        if (test_name == "slow_start") begin
+          settings[1].deriv_lag = 4;
+        end
+        if (test_name == "complete_window") begin
+          settings[0].deriv_lag = 4;
+          settings[1].deriv_lag = 8;
+        end
+      end
       "rearm_loss": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           settings[ch].threshold        = 80;
@@ -1008,6 +1039,11 @@ module tb_cm_pair;
       "long_wait": long_wait();
       "seed_step": seed_step();
       "idle_threshold": idle_threshold();
+      "fall_edge": fall_edge();
+      "one_edge_rise": one_edge_rise();
+      "repeat_rise": repeat_rise();
+      "slow_start": slow_start();
+      "complete_window": complete_window();
       "late_first_sample": begin
         wait_cycles(2000);
         single_pulses(8, 300, 3000);
@@ -1124,8 +1160,8 @@ module tb_cm_pair;
       end
       "rearm_loss":
       for (int ch = 0; ch < DRIVEN; ch++) begin
-        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 24, $sformatf(
-              "channel %0d: %0d triggers and %0d losses, 12 and 24 expected", ch,
+        check(model_counts[ch][0] == 12 && model_counts[ch][1] == 12, $sformatf(
+              "channel %0d: %0d triggers and %0d losses, 12 and 12 expected", ch,
               model_counts[ch][0], model_counts[ch][1]));
       end
       "close_rise":
@@ -1136,6 +1172,20 @@ module tb_cm_pair;
       "seed_step":
       check(seed_step_runs == SEED_STEP_RUNS && seed_step_drops[0] > 0 && seed_step_drops[1] > 0,
             "a run did not start, or no seed was below the sample before it");
+      "fall_edge", "one_edge_rise", "repeat_rise", "slow_start", "complete_window": begin
+        int losses;
+        int underruns;
+        losses    = test_name == "fall_edge" ? 6 : test_name == "complete_window" ? 8 : 0;
+        underruns = test_name == "repeat_rise" ? 6 : test_name == "complete_window" ? 2 : 0;
+        check(groups_checked == DRIVEN * GROUP_COUNT, "a group was not checked");
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          check(model_counts[ch][0] == 6 && model_counts[ch][1] == losses &&
+                  model_counts[ch][3] == underruns, $sformatf(
+                "channel %0d: %0d triggers, %0d losses and %0d underruns, 6, %0d and %0d expected",
+                ch, model_counts[ch][0], model_counts[ch][1], model_counts[ch][3], losses,
+                underruns));
+        end
+      end
       "tail":
       for (int ch = 0; ch < DRIVEN; ch++) begin
         check(model_counts[ch][0] == 12 && model_counts[ch][1] == 18, $sformatf(
