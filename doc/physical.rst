@@ -68,7 +68,7 @@ The maximum delay leaves 1,500 ps of the cycle for a path from an input port
 to the first register, and for a path from the last register to an output
 port. It is a figure that each block is laid out to on its own, not a share
 of the cycle between two blocks, because both sides of a block boundary are
-given 1,500 ps (section 6).
+given 1,500 ps (section 7).
 
 The minimum delay is 0 ps at every port. An input is driven by a register of
 another block, or of the logic outside cm_top, which can change a few tens
@@ -164,9 +164,10 @@ standard cells after routing without fill cells, area is the standard-cell
 and macro area and slack is in picoseconds.
 
 Every block was laid out on this tree to the port delays of section 2, with
-the settings of section 3. cm_pair was laid out after the change of cm_front
-that added the rising edge of the one-sample step and the up-counting re-arm
-timer, and the other blocks hold none of that logic.
+the settings of section 3. On this tree cm_front takes its rising edges by the
+crossing rule of the Comrie-PSD Interface Specification, section 5.5, and
+cm_pair is the only block that holds it. The other twelve blocks gave the
+same rows as their layouts before that change.
 
 ==========  ======  ======  ========  ======  ========  ========  ========  ========  ========  ===  ======
 Block        Cells  Macros  Area um2  Util %  WC setup   WC hold  BC setup   BC hold  Unrouted  DRC  Result
@@ -179,7 +180,7 @@ cm_adc       6,335       0       707    18.9     585.5      85.9    1074.8      
 cm_hist      6,508       2     7,181    41.5      45.6     103.0     805.4      44.3         0    0  pass
 cm_dma      27,803       0     3,674    47.9      32.9      56.7     789.1      23.2         0    0  pass
 cm_arb      40,977       0     4,708    46.1     524.3      89.5    1060.9      29.7         0    0  pass
-cm_pair     17,769       2     3,735    45.5     137.0      46.9     668.6      19.4         0    0  pass
+cm_pair     17,487       2     3,731    45.3     170.8      45.6     654.1      19.4         0    0  pass
 cm_fab      23,589       1     3,417    48.6     431.6      58.3     997.3      18.9         0    0  pass
 cm_msr       9,674       3     4,980    42.2     269.6      57.9     999.3      18.3         0    0  pass
 cm_tof      14,651       8     3,770    44.4     348.3      62.2     970.3      12.7         0    0  pass
@@ -194,10 +195,13 @@ space count of the waveform ring. Setup slack at WC fell in most blocks
 (cm_hist from 274.2 ps to 45.6 ps). In cm_dma, cm_hist and cm_gain the worst
 setup path ends in a chain of five to seven hold buffers, put in for a short
 path into the same register, and in cm_dma and cm_hist that setup path
-starts at an input port. The worst setup path of cm_pair runs from stage 1
-of cm_front into the pulse context of cm_feat and passes through a chain of
-eight hold buffers on the way. Its worst hold path at BC is the shift of one
-entry of the sample history of cm_front into the next.
+starts at an input port. The worst setup path of cm_pair has no register on
+it. It runs from the energy offset of channel 0 at the input port through the
+calibration adder of cm_feat to the energy of the record at the output port,
+so it is timed whole only in the synthesis of the full design (section 7).
+Its worst internal path ends in stage 1 of cm_front, at 191.8 ps. The worst
+hold path of cm_pair at BC is the shift of one entry of the sample history of
+cm_front into the next.
 
 cm_pair has wide ports into registers, as cm_arb and cm_adc have, but the
 stock repair closed its hold without reaching the buffer cap. It therefore
@@ -209,7 +213,7 @@ cells of the block's previous layout on the earlier constraints. cm_gain and
 cm_hist, laid out once more on the earlier constraints for comparison, gave
 their previous rows exactly and took no hold buffer, so the growth can be
 taken as the hold repair of the port paths. The growth of cm_pair also holds
-the change of cm_front, which its previous layout did not have.
+the changes of cm_front since its previous layout.
 
 ==========  ============  ==============  ========
 Block       Hold buffers  Previous cells  Growth
@@ -222,30 +226,50 @@ cm_adc             1,710           4,628     1,707
 cm_hist            1,209           5,298     1,210
 cm_dma             4,683          23,081     4,722
 cm_arb            18,652          21,965    19,012
-cm_pair            3,000          14,958     2,811
+cm_pair            2,854          14,958     2,529
 cm_fab             3,565          20,058     3,531
 cm_msr             1,562           8,262     1,412
 cm_tof             1,830          13,029     1,622
 cm_gain            1,857           4,598     1,862
 ==========  ============  ==============  ========
 
-The layouts ran on a shared 8-core machine with a load average of 4 to 15,
-two at a time with two threads each. The twelve blocks took 13 minutes in
-all, synthesis included, and the flow of one block took 1.2 to 3.7 minutes,
-cm_regs and cm_tree the longest. cm_arb and cm_adc were then laid out again
-with their hold repair in 3.3 minutes. cm_pair was laid out alone with two
-threads beside the synthesis of the full design, at a load average of 27 to
-40, in 4.7 minutes, of which the flow took 2.8 minutes and the synthesis of
-the block the rest.
+The layouts ran one at a time with four threads each, on a shared 8-core
+machine at a load average of 9 to 16. The thirteen blocks took 22 minutes in
+all, synthesis included, and the flow of one block took 0.8 to 3.1 minutes,
+cm_regs and cm_tree the longest. cm_pair took 1.3 minutes. The second hold
+repair of cm_arb and cm_adc runs inside their flow.
 
-5 Equivalence and gate level
+5 Synthesis of the full design
+==============================
+
+make synth synthesizes cm_top whole, with the hierarchy of every unit kept,
+and times it by an estimate of the layout before placement, built for 90
+percent of the period. A channel's cells are half of those of cm_front,
+cm_wbuf and cm_feat of one pair, RAM macros excluded. The figures of the
+pair datapath on this tree are listed in the following table.
+
+=====================================  ======================  ==============
+Figure                                 Measured                Target
+=====================================  ======================  ==============
+Cells per channel                      5,780                   under 6,000
+Cells per pair                         11,560
+Cells of one cm_front                  3,477 to 3,540
+Worst setup slack, slow corner         +198.4 ps               at least 188 ps
+=====================================  ======================  ==============
+
+The worst path of the design lies in cm_feat of pair 6, from token_q into
+hold_decrement_q. cm_front synthesized alone (make synth TOP=cm_front
+SYNTH_KEEP=cm_front AREA_GROUPS=front:cm_front:1:6000) counts 3,540 cells,
+and its worst path, at +197.6 ps, runs from BASELINE_SHIFT at its input into
+the baseline register.
+
+6 Equivalence and gate level
 ============================
 
 make equiv proves the routed netlist of each block equal to its RTL, with
 the RAM macros compared at their pins. The results are listed in the
 following table. Every block was checked on its layout of section 4. The
-twelve checks of the other blocks took about 3.5 minutes, and that of
-cm_pair 22 seconds.
+thirteen checks took 1.2 minutes in all, and that of cm_pair 7 seconds.
 
 ==========  ==================  ===========
 Block       Macros              Result
@@ -268,7 +292,7 @@ cm_gain     none                equivalent
 The check runs in mode replace with registers free, so a register may be
 merged, copied or moved by synthesis and the router.
 
-make gate synthesizes cm_top (make synth) and runs ten tests on its netlist
+make gate synthesizes cm_top (make synth) and runs twelve tests on its netlist
 in the second simulator, with the ASAP7 cell models and the macro models of
 dv/gate. Every register and memory word starts unknown. The testbench is
 built with GATE_LEVEL defined, which drops its probe of the feature context
@@ -282,51 +306,55 @@ results are listed in the following table.
 ==========================  ==================================================  ======  ========
 Test                        Checks                                              Result  Time (s)
 ==========================  ==================================================  ======  ========
-gate_one_pair_one_tree      one pair end to end through the one-tree model,     pass      68.6
+gate_one_pair_one_tree      one pair end to end through the one-tree model,     pass      40.4
                             every strobe, record and register read against the
                             model
-gate_capture_windows        waveform windows of one pair through the capture    pass      66.7
+gate_capture_windows        waveform windows of one pair through the capture    pass      31.4
                             reader and the staging buffer macro, every ring
                             entry against the model
-gate_reset_x                in reset, every control output known and low; for   pass       9.8
+gate_reset_x                in reset, every control output known and low; for   pass       4.0
                             512 cycles after reset and through one register
                             read, every control output known
-gate_tof_edges              every phase of tof_edges on eight slots, with       pass     333.2
+gate_tof_edges              every phase of tof_edges on eight slots, with       pass     135.2
                             same-edge and earlier-event pairs, every fine
                             field at the input of cm_tof, every bin of every
                             slot read against the model after each phase, and
                             TOF_STATUS read through each clear sweep
-gate_tof_registers          every refusal of the time-of-flight registers at    pass     187.7
+gate_tof_registers          every refusal of the time-of-flight registers at    pass     114.6
                             each edge of the drain and of the clear sweep,
                             TOF_STATUS at those edges, and bin reads while
                             pairs are formed
-gate_tof_reset              pairing from the end of the reset sweep, a reset    pass     195.1
+gate_tof_reset              pairing from the end of the reset sweep, a reset    pass     102.0
                             while pairing under traffic, and every bin against
                             the model after each
-gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass     331.9
+gate_tof_sustained          16 x 1 Mcps for 200 us with flight pairs on four    pass     190.5
                             slots, every bin against the model and the peaks
                             against the flight times
-gate_gain_edges             every phase of gain_edges, each energy recomputed   pass     182.4
+gate_gain_edges             every phase of gain_edges, each energy recomputed   pass     127.6
                             from the record's long sum and a replay of the
                             loop, every G, A and step count against the model
-gate_gain_registers         every refusal and reset value of the gain           pass      77.9
+gate_gain_registers         every refusal and reset value of the gain           pass      50.0
                             registers, GAIN_LIVE and GAIN_LIMIT read one edge
                             either side of their lags, the cause and irq_o
-gate_gain_reset             a reset under traffic with tracking on, the reset   pass      97.9
+gate_gain_reset             a reset under traffic with tracking on, the reset   pass      70.2
                             values after it, and the loop stepping both ways
                             afterwards
+gate_pileup_on_fall         a pulse of 500 codes five samples after one of      pass      35.5
+                            3,000 codes, six times, each second pulse a
+                            counted loss and each first record marked pile-up
+gate_one_edge_per_rise      one pulse whose rise starts with two small steps,   pass      33.6
+                            six times, with no loss and no record marked
+                            pile-up
 ==========================  ==================================================  ======  ========
 
 The control outputs are the decision strobes, axi_awvalid_o, axi_wvalid_o,
 axi_bready_o, irq_o, pready_o and pslverr_o. A macro model returns the old
 word on a write and X after a cycle without an access, as the RTL memory
 models do, so the netlist is held to the same rule. Every test passed on
-this tree, whose netlist holds the step rule and the up-counting re-arm
-timer of cm_front. The times in the table are those of each simulation.
-make gate took 11.6 minutes, of which synthesis took 1.8, with three tests at
-a time on a shared 8-core machine at a load average of 19 to 33. On the
-tree before the change of cm_front, make gate had taken about 6 minutes and
-its longest test 2.2 minutes.
+this tree, whose cm_front takes rising edges by the crossing rule. The times
+in the table are those of each simulation. make gate took 8.8 minutes, of
+which synthesis took half a minute, with two tests at a time on a shared
+8-core machine at a load average of 8 to 16.
 
 The other tests of the time-of-flight unit count no bin of slot 0 past 1. A
 netlist with bit 1 of the write data of slot 0's bin macro tied low passed
@@ -338,7 +366,7 @@ gate_tof_reset starts from unknown values like every other gate-level test.
 gate_gain_reset also starts from unknown values, and its run from a random
 start state is left to the test list of make test.
 
-6 Limits
+7 Limits
 ========
 
 Paths between blocks are not timed across the block boundary in any layout.
