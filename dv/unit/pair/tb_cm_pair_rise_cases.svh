@@ -9,8 +9,10 @@
   localparam int GROUP_LEAD = 40;
   localparam int GROUP_LENGTH = 1000;
   localparam int GROUP_COUNT = 6;
-  // Largest lag of CH_LOSSES after the slot edge of its sample
-  localparam int GROUP_LOSS_LAG = 7;
+  // Edges from the slot edge of a lost sample to its loss pulse. This is the
+  // front end's fixed pipeline lag, read off the design. The Interface
+  // Specification, section 14.6, bounds only the counter read (7 edges).
+  localparam int GROUP_LOSS_LAG = 4;
 
   int          group_base        [DRIVEN];
   int          group_length      [DRIVEN];
@@ -59,6 +61,15 @@
       codes.push_back(level);
     end
   endtask
+
+  function automatic string group_edge_text(input longint edges[$]);
+    string text;
+    text = "";
+    foreach (edges[i]) begin
+      text = {text, i > 0 ? ", " : "", $sformatf("%0d", edges[i])};
+    end
+    return text.len() > 0 ? text : "none";
+  endfunction
 
   task automatic group_stimulus(input string where, input int codes[$], input int first,
                                 input int expected[$]);
@@ -113,6 +124,8 @@
     int unsigned model_delta[COUNTER_KINDS];
     int          stamp;
     int          mark;
+    longint      expected_loss[$];
+    longint      seen_loss    [$];
     where = $sformatf("%s channel %0d group from sample %0d", where, ch, group_base[ch]);
 
     // The testbench's own rule against the hand-computed edges
@@ -152,21 +165,18 @@
             dut_notes[ch][0].flags[FLAG_PILEUP], model_notes[ch][0].flags[FLAG_PILEUP], pileup));
     end
 
-    // Each loss counted within the counter lag after its sample's slot edge
+    // Loss pulses, each at its sample's slot edge plus the pipeline lag
     mark = group_loss_mark[ch];
     foreach (losses[i]) begin
-      longint port;
-      longint slot;
-      longint counted;
-      port = sample_port[ch][group_base[ch]+losses[i]];
-      slot = port_slot(ch, port);
-      if (mark + i < loss_edges[ch].size()) begin
-        counted = loss_edges[ch][mark+i];
-        check(counted > port && counted <= slot + longint'(GROUP_LOSS_LAG), $sformatf(
-              "%s: loss %0d counted at edge %0d, sample %0d has its slot edge at %0d", where, i,
-              counted, losses[i], slot));
-      end
+      expected_loss.push_back(port_slot(ch, sample_port[ch][group_base[ch]+losses[i]]) +
+                              longint'(GROUP_LOSS_LAG));
     end
+    for (int i = mark; i < loss_edges[ch].size(); i++) begin
+      seen_loss.push_back(loss_edges[ch][i]);
+    end
+    check(seen_loss == expected_loss, $sformatf(
+          "%s: loss pulses at edges %s, expected %s", where, group_edge_text(seen_loss),
+          group_edge_text(expected_loss)));
     groups_checked++;
   endtask
 
