@@ -30,6 +30,7 @@ module cm_tb_adc
   longint                      first_edge       [NUM_CHANNELS];
   bit                          log_codes;
   int                          codes            [NUM_CHANNELS][$];
+  bit                          repeats          [NUM_CHANNELS][$];
 
   // Arrival edge parity of every channel; bit c set puts channel c on odd edges
   function automatic void set_phase(bit [NUM_CHANNELS-1:0] parity);
@@ -91,7 +92,10 @@ module cm_tb_adc
         if (regular) begin
           code = pg_next(ch);
           if (first_edge[ch] < 0) first_edge[ch] = arrival;
-          if (log_codes) codes[ch].push_back(code);
+          if (log_codes) begin
+            codes[ch].push_back(code);
+            repeats[ch].push_back(underruns_pending[ch] > 0);
+          end
           if (underruns_pending[ch] > 0) begin
             underruns_pending[ch]--;
             last_regular[ch] = 1'b0;

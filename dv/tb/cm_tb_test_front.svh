@@ -49,19 +49,20 @@
   // ==========================================================================
   // Generated pulses against triggers and counted losses
   // ==========================================================================
-  // Every generated pulse is a trigger, a counted loss, or a pulse whose rise
-  // runs together with the rise of the pulse before (no step below PU_THR
-  // between them, Comrie-PSD Interface Specification, section 5.5), which
-  // shares that pulse's rising edge. Triggers and losses come from the model's
-  // list, each placed on the first pulse that starts at most ACCOUNT_WINDOW
-  // edges before it. The block's strobes and counters must agree with that
-  // list. ACCOUNT_CLOSE only sorts pulses for the printed counts.
+  // Every generated pulse is a trigger, a counted loss, a pulse merged with
+  // the pulse before, or a hidden pulse. Triggers and losses come from the
+  // model's list, each placed on the first pulse that starts at most
+  // ACCOUNT_WINDOW edges before it, and the block's strobes and counters must
+  // agree with that list. The other two are judged by the rising-edge rule of
+  // the Comrie-PSD Interface Specification, section 5.5, worked forward on the
+  // codes sent, over the first ACCOUNT_WINDOW / 2 samples of the pulse and
+  // none of the next pulse's. A pulse with a rising edge there is neither.
   //
-  // A pulse that starts on the steep fall of a larger one, a few samples
-  // after it, can have no rising edge under either rule of section 5.5,
-  // because the fall cancels its rise in both d and e. Such a pulse is
-  // counted apart as hidden, and only when the rule, worked on the codes
-  // sent, finds no edge in its first ACCOUNT_WINDOW / 2 samples.
+  // A merged pulse rises together with the pulse before (no step below
+  // PU_THR between them), or its step crossing completes the derivative
+  // crossing of the pulse before. A hidden pulse starts fewer than
+  // ACCOUNT_CLOSE samples after an earlier one, and against that pulse's fall
+  // its rise never lifts the step to PU_THR.
   localparam int ACCOUNT_CLOSE  = 8;
   localparam int ACCOUNT_WINDOW = 10;
 
@@ -108,50 +109,143 @@
     end
   endfunction
 
-  // A pulse starting at t first reaches generator sample floor(t) + 1. The
-  // rises run together when every step from the sample after the earlier
-  // pulse's first one up to the later pulse's first one is at least PU_THR.
-  function automatic bit rises_together(int ch, real earlier, real later);
-    longint first;
-    longint last;
-    first = longint'($rtoi(earlier)) + 1;
-    last  = longint'($rtoi(later)) + 1;
-    for (longint index = first + 1; index <= last; index++) begin
-      if (index < 1 || index >= longint'(cm_tb.u_adc.codes[ch].size())) return 1'b0;
-      if (cm_tb.u_adc.codes[ch][index] - cm_tb.u_adc.codes[ch][index - 1] < pileup_thresholds[ch]) begin
-        return 1'b0;
+  // ==========================================================================
+  // Rising edges on the codes sent
+  // ==========================================================================
+  typedef struct {
+    bit repeated;
+    bit rising;
+    bit step_high;
+    bit step_crossing;
+    int completed;
+  } edge_sample_t;
+
+  edge_sample_t edge_samples[NUM_CHANNELS][$];
+
+  // Section 5.5 at every generator sample of the channel, with polarity 0 and
+  // one PU_THR and LAG for the whole run. The pass starts at the first code
+  // logged, as if it were the seed. The log starts before the run, so this
+  // holds only while no rising edge falls before the first pulse, which
+  // account_channel checks. `completed` is the sample of the edge that a
+  // step crossing completes, else -1.
+  function automatic void work_edges(int ch);
+    int  signal[$];
+    int  lag;
+    int  threshold;
+    bit  deriv_below;
+    bit  step_below;
+    int  last_edge;
+    bit  edge_deriv_below;
+    bit  edge_step_below;
+    bit  deriv_since;
+    bit  step_since;
+    bit  deriv_held;
+
+    lag       = deriv_lags[ch];
+    threshold = pileup_thresholds[ch];
+    edge_samples[ch].delete();
+
+    // A repeated sample holds the code the block took before it
+    for (int n = 0; n < cm_tb.u_adc.codes[ch].size(); n++) begin
+      if (n > 0 && cm_tb.u_adc.repeats[ch][n]) signal.push_back(signal[n - 1]);
+      else signal.push_back(cm_tb.u_adc.codes[ch][n]);
+    end
+
+    deriv_below      = 0 < threshold;
+    step_below       = 0 < threshold;
+    last_edge        = -1;
+    edge_deriv_below = 1'b0;
+    edge_step_below  = 1'b0;
+    deriv_since      = 1'b0;
+    step_since       = 1'b0;
+    deriv_held       = 1'b0;
+    foreach (signal[n]) begin
+      edge_sample_t sample;
+      int deriv;
+      int step;
+      bit deriv_high;
+      bit deriv_crossing;
+      bit deriv_completes;
+      bit step_completes;
+
+      sample = '{repeated: cm_tb.u_adc.repeats[ch][n], rising: 1'b0, step_high: 1'b0,
+                 step_crossing: 1'b0, completed: -1};
+      if (sample.repeated) begin
+        edge_samples[ch].push_back(sample);
+        continue;
       end
+
+      // Crossings against the last sample compared
+      deriv                = signal[n] - signal[n >= lag ? n - lag : 0];
+      step                 = signal[n] - signal[n >= 1 ? n - 1 : 0];
+      deriv_high           = deriv >= threshold;
+      sample.step_high     = step >= threshold;
+      deriv_crossing       = deriv_high && deriv_below;
+      sample.step_crossing = sample.step_high && step_below;
+
+      // Completion of the last rising edge
+      step_completes  = sample.step_crossing && last_edge >= 0 && edge_step_below && !step_since
+                        && deriv_held;
+      deriv_completes = deriv_crossing && last_edge >= 0 && edge_deriv_below && !deriv_since
+                        && n - last_edge <= lag - 1;
+      sample.rising   = (sample.step_crossing && !step_completes)
+                        || (deriv_crossing && !deriv_completes);
+      if (step_completes) sample.completed = last_edge;
+
+      if (sample.rising) begin
+        last_edge        = n;
+        edge_deriv_below = !deriv_high;
+        edge_step_below  = !sample.step_high;
+        deriv_since      = 1'b0;
+        step_since       = 1'b0;
+        deriv_held       = deriv_high;
+      end else begin
+        deriv_since |= deriv_crossing;
+        step_since  |= sample.step_crossing;
+        deriv_held  &= deriv_high;
+      end
+      deriv_below = !deriv_high;
+      step_below  = !sample.step_high;
+      edge_samples[ch].push_back(sample);
+    end
+  endfunction
+
+  // A pulse starting at t first reaches generator sample floor(t) + 1
+  function automatic int first_sample(real start);
+    return $rtoi(start) + 1;
+  endfunction
+
+  // Every step compared from the sample after the earlier pulse's first one
+  // up to the later pulse's first one is at least PU_THR
+  function automatic bit rises_together(int ch, int earlier, int later);
+    for (int n = earlier + 1; n <= later; n++) begin
+      if (n < 1 || n >= edge_samples[ch].size()) return 1'b0;
+      if (!edge_samples[ch][n].repeated && !edge_samples[ch][n].step_high) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  // Rising edge of section 5.5 at generator sample n, from the codes sent
-  // (polarity 0, far enough from the seed that no sample before it is used)
-  function automatic bit rising_edge(int ch, longint n);
-    longint lag;
-    int threshold;
-    int deriv_now;
-    int deriv_before;
-    int step_now;
-    int step_before;
-    lag       = longint'(deriv_lags[ch]);
-    threshold = pileup_thresholds[ch];
-    if (n - 1 - lag < 0 || n >= longint'(cm_tb.u_adc.codes[ch].size())) return 1'b0;
-    deriv_now    = cm_tb.u_adc.codes[ch][n] - cm_tb.u_adc.codes[ch][n - lag];
-    deriv_before = cm_tb.u_adc.codes[ch][n - 1] - cm_tb.u_adc.codes[ch][n - 1 - lag];
-    step_now     = cm_tb.u_adc.codes[ch][n] - cm_tb.u_adc.codes[ch][n - 1];
-    step_before  = cm_tb.u_adc.codes[ch][n - 1] - cm_tb.u_adc.codes[ch][n - 2];
-    return (deriv_now >= threshold && deriv_before < threshold)
-           || (deriv_before >= threshold && step_now >= threshold && step_before < threshold);
+  function automatic bit edge_within(int ch, int first, int last);
+    for (int n = first; n < last && n < edge_samples[ch].size(); n++) begin
+      if (edge_samples[ch][n].rising) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
-  function automatic bit edge_after(int ch, real start);
-    longint first;
-    longint reach;
-    first = longint'($rtoi(start)) + 1;
-    reach = longint'(ACCOUNT_WINDOW) / 2;
-    for (longint n = first; n < first + reach; n++) begin
-      if (rising_edge(ch, n)) return 1'b1;
+  function automatic bit step_lifted(int ch, int first, int last);
+    for (int n = first; n < last && n < edge_samples[ch].size(); n++) begin
+      if (edge_samples[ch][n].step_high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A step crossing in first to last - 1 completes an edge at or after
+  // `earlier` and before `first`
+  function automatic bit completes_before(int ch, int earlier, int first, int last);
+    for (int n = first; n < last && n < edge_samples[ch].size(); n++) begin
+      if (edge_samples[ch][n].completed >= earlier && edge_samples[ch][n].completed < first) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -187,6 +281,13 @@
       index_of.insert(at, -1);
     end
 
+    // Rule pass, valid only from a quiet start
+    work_edges(ch);
+    if (starts.size() != 0 && edge_within(ch, 0, first_sample(starts[0]))) begin
+      tb_error($sformatf("%s: channel %0d has a rising edge before its first pulse, so the codes sent cannot stand for the run",
+                         label, ch));
+    end
+
     // Model list against the block's strobes
     while (cm_model_next_front_event(ch, port_edge, kind) != 0) begin
       if (kind == 0) triggers.push_back(port_edge);
@@ -212,11 +313,23 @@
       bit  close;
       bit  hit;
       bit  lost;
-      bit  together;
+      bit  own_edge;
+      bit  merged;
       bit  hidden;
+      int  first;
+      int  last;
       int  wanted;
       edge_start = real'(cm_tb.u_adc.first_edge[ch]) + 2.0 * starts[at];
       close = at > 0 && starts[at] - starts[at - 1] < real'(ACCOUNT_CLOSE);
+
+      // Samples of this pulse alone, at least its first
+      first = first_sample(starts[at]);
+      last  = first + ACCOUNT_WINDOW / 2;
+      if (at + 1 < starts.size() && first_sample(starts[at + 1]) < last) begin
+        last = first_sample(starts[at + 1]) > first ? first_sample(starts[at + 1]) : first + 1;
+      end
+      own_edge = edge_within(ch, first, last);
+
       while (next_trigger < triggers.size() && real'(triggers[next_trigger]) < edge_start) begin
         account.spurious++;
         tb_error($sformatf("%s: channel %0d trigger at edge %0d belongs to no generated pulse",
@@ -233,8 +346,10 @@
             && real'(triggers[next_trigger]) <= edge_start + ACCOUNT_WINDOW;
       lost = !hit && !is_step[at] && next_loss < losses.size()
              && real'(losses[next_loss]) <= edge_start + ACCOUNT_WINDOW;
-      together = !hit && !lost && at > 0 && rises_together(ch, starts[at - 1], starts[at]);
-      hidden   = !hit && !lost && !together && !edge_after(ch, starts[at]);
+      merged = !hit && !lost && !own_edge && at > 0
+               && (rises_together(ch, first_sample(starts[at - 1]), first)
+                   || completes_before(ch, first_sample(starts[at - 1]), first, last));
+      hidden = !hit && !lost && !own_edge && !merged && close && !step_lifted(ch, first, last);
       if (hit && exact) check_trigger_sample(ch, triggers[next_trigger], 1000, label);
       if (is_step[at]) begin
         if (!hit) tb_error($sformatf("%s: channel %0d DC step at sample %0.1f did not trigger",
@@ -245,12 +360,13 @@
         if (close) account.close++;
         if (hit) account.matched++;
         else if (lost) account.losses++;
-        else if (together) account.merged++;
+        else if (merged) account.merged++;
         else if (hidden) account.hidden++;
         else begin
           account.spurious++;
-          tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f is no trigger, no counted loss and does not rise with the pulse before",
-                             label, ch, index_of[at], starts[at]));
+          tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f is no trigger and no counted loss, and %s",
+                             label, ch, index_of[at], starts[at],
+                             own_edge ? "has a rising edge of its own" : "is neither merged nor hidden"));
         end
         wanted = index_of[at] < outcome_wanted[ch].size() ? outcome_wanted[ch][index_of[at]] : OUTCOME_FREE;
         if (wanted == OUTCOME_TRIGGER && !hit) begin
@@ -299,7 +415,7 @@
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (!mask[ch]) continue;
       account_channel(ch, label, exact, account);
-      $display("ACCOUNT %s channel %2d: %0d pulses generated, %0d triggers (%0d on pulses, %0d on steps), %0d losses, %0d rising with the pulse before, %0d hidden, %0d close, %0d unexplained",
+      $display("ACCOUNT %s channel %2d: %0d pulses generated, %0d triggers (%0d on pulses, %0d on steps), %0d losses, %0d merged with the pulse before, %0d hidden, %0d close, %0d unexplained",
                label, ch, account.pulses, account.triggers, account.matched, account.steps,
                account.losses, account.merged, account.hidden, account.close, account.spurious);
       total.pulses   += account.pulses;
@@ -312,12 +428,12 @@
       total.hidden   += account.hidden;
       total.spurious += account.spurious;
     end
-    $display("ACCOUNT %s total: %0d pulses generated = %0d triggered + %0d counted losses + %0d rising with the pulse before + %0d hidden; %0d close pulses, %0d triggers on steps, %0d unexplained",
+    $display("ACCOUNT %s total: %0d pulses generated = %0d triggered + %0d counted losses + %0d merged with the pulse before + %0d hidden; %0d close pulses, %0d triggers on steps, %0d unexplained",
              label, total.pulses, total.matched, total.losses, total.merged, total.hidden,
              total.close, total.steps, total.spurious);
     if (total.matched + total.losses + total.merged + total.hidden != total.pulses
         || total.spurious != 0) begin
-      tb_error($sformatf("%s: %0d pulses but %0d triggered, %0d lost, %0d rising with the pulse before, %0d hidden and %0d unexplained",
+      tb_error($sformatf("%s: %0d pulses but %0d triggered, %0d lost, %0d merged, %0d hidden and %0d unexplained",
                          label, total.pulses, total.matched, total.losses, total.merged,
                          total.hidden, total.spurious));
     end
@@ -339,6 +455,7 @@
     foreach (outcome_wanted[ch]) outcome_wanted[ch].delete();
     foreach (step_starts[ch]) step_starts[ch].delete();
     foreach (cm_tb.u_adc.codes[ch]) cm_tb.u_adc.codes[ch].delete();
+    foreach (cm_tb.u_adc.repeats[ch]) cm_tb.u_adc.repeats[ch].delete();
     cm_tb.u_adc.log_codes = 1'b1;
     foreach (pileup_thresholds[ch]) pileup_thresholds[ch] = 100;
     foreach (deriv_lags[ch]) deriv_lags[ch] = 2;
