@@ -23,9 +23,13 @@ module cm_tb_cover
   localparam int DROP_LOSS       = 7;
   localparam int DROP_NONE       = -1;
 
-  // Step-rule events of cg_front
-  localparam int FRONT_STEP_LOSS  = 0;
-  localparam int FRONT_CLOSE_PAIR = 1;
+  // Rising-edge events of cg_front
+  localparam int FRONT_STEP_LOSS        = 0;
+  localparam int FRONT_CLOSE_PAIR       = 1;
+  localparam int FRONT_FALL_STEP_LOSS   = 2;
+  localparam int FRONT_STEP_COMPLETION  = 3;
+  localparam int FRONT_DERIV_COMPLETION = 4;
+  localparam int FRONT_REPEAT_SKIP      = 5;
 
   // Analyzer events of cg_msr
   localparam int MSR_COVER_SAME_EDGE       = 0;
@@ -56,8 +60,12 @@ module cm_tb_cover
 
   covergroup cg_front with function sample (int kind);
     cp_kind: coverpoint kind {
-      bins step_rule_loss    = {FRONT_STEP_LOSS};
-      bins close_pair_pileup = {FRONT_CLOSE_PAIR};
+      bins step_rule_loss       = {FRONT_STEP_LOSS};
+      bins close_pair_pileup    = {FRONT_CLOSE_PAIR};
+      bins fall_step_loss       = {FRONT_FALL_STEP_LOSS};
+      bins step_completes_deriv = {FRONT_STEP_COMPLETION};
+      bins deriv_completes_step = {FRONT_DERIV_COMPLETION};
+      bins repeat_skipped       = {FRONT_REPEAT_SKIP};
     }
   endgroup
 
@@ -229,12 +237,15 @@ module cm_tb_cover
   cg_front     u_front = new;
 
   // ==========================================================================
-  // Rising edges of the step rule
+  // Rising edges
   // ==========================================================================
-  // A counted loss whose rising edge only the step rule finds, seen once the
-  // channel's CH_LOSSES reads non-zero, and a pile-up strobe whose pulse has
-  // two rising edges fewer than LAG samples apart in its long gate. The
-  // model names the edges, and the ports show the count and the strobe.
+  // The model names the edges and the ports show their outcome. A counted
+  // loss at a step crossing that is no derivative crossing, and one of those
+  // on the fall of another pulse, are seen once the channel's CH_LOSSES reads
+  // non-zero. A crossing that completes the edge before it, and a sample
+  // whose outcome is set by leaving a repeated sample out, are seen at a read
+  // of the channel's CH_TRIGGERS. A pile-up strobe is seen when its pulse has
+  // two rising edges fewer than LAG samples apart in its long gate.
   logic [NUM_CHANNELS-1:0] pileup_q;
 
   always @(posedge cm_tb.clk) pileup_q <= cm_tb.decision_pileup;
@@ -325,11 +336,20 @@ module cm_tb_cover
 
   function automatic void sample_read(int unsigned addr, logic [APB_DATA_W-1:0] data);
     int counter;
+    int channel;
     counter = drop_counter(addr);
     if (counter != DROP_NONE && data != 0) u_drops.sample(counter);
-    if (counter == DROP_LOSS && data != 0
-        && cm_model_counter(int'((addr - CH_BASE) / CH_STRIDE), 6) != 0) begin
-      u_front.sample(FRONT_STEP_LOSS);
+    if (counter == DROP_LOSS && data != 0) begin
+      channel = int'((addr - CH_BASE) / CH_STRIDE);
+      if (cm_model_counter(channel, 6) != 0) u_front.sample(FRONT_STEP_LOSS);
+      if (cm_model_counter(channel, 7) != 0) u_front.sample(FRONT_FALL_STEP_LOSS);
+    end
+    if (addr >= CH_BASE && addr < CH_BASE + NUM_CHANNELS * CH_STRIDE
+        && (addr - CH_BASE) % CH_STRIDE == CH_TRIGGERS) begin
+      channel = int'((addr - CH_BASE) / CH_STRIDE);
+      if (cm_model_counter(channel, 8) != 0) u_front.sample(FRONT_STEP_COMPLETION);
+      if (cm_model_counter(channel, 9) != 0) u_front.sample(FRONT_DERIV_COMPLETION);
+      if (cm_model_counter(channel, 10) != 0) u_front.sample(FRONT_REPEAT_SKIP);
     end
     if (addr == REG_IRQ_STATUS) begin
       for (int cause = 0; cause <= IRQ_BANK_DRAINED; cause++) begin
