@@ -250,6 +250,25 @@
     return 1'b0;
   endfunction
 
+  // Codes with their rising edges (R), step crossings (S) and completions (C)
+  function automatic string edge_trace(int ch, int first, int last);
+    string text;
+    text = "";
+    for (int n = first < 0 ? 0 : first; n < last && n < edge_samples[ch].size(); n++) begin
+      text = {text, $sformatf(" %0d%s%s%s%s", cm_tb.u_adc.codes[ch][n],
+                              edge_samples[ch][n].repeated ? "r" : "",
+                              edge_samples[ch][n].rising ? "R" : "",
+                              edge_samples[ch][n].step_crossing ? "S" : "",
+                              edge_samples[ch][n].completed >= 0 ? "C" : "")};
+    end
+    return text;
+  endfunction
+
+  function automatic real list_sample(int ch, longint edges[$], int index);
+    if (index >= edges.size()) return -1.0;
+    return real'(edges[index] - cm_tb.u_adc.first_edge[ch]) / 2.0;
+  endfunction
+
   task automatic account_channel(input int ch, input string label, input bit exact,
                                  output account_t account);
     real    starts[$];
@@ -367,6 +386,11 @@
           tb_error($sformatf("%s: channel %0d pulse %0d at sample %0.1f is no trigger and no counted loss, and %s",
                              label, ch, index_of[at], starts[at],
                              own_edge ? "has a rising edge of its own" : "is neither merged nor hidden"));
+          tb_note($sformatf("%s: channel %0d codes from sample %0d:%s", label, ch, first - 6,
+                            edge_trace(ch, first - 6, last + 4)));
+          tb_note($sformatf("%s: channel %0d next trigger at sample %0.1f, next loss at sample %0.1f",
+                            label, ch, list_sample(ch, triggers, next_trigger),
+                            list_sample(ch, losses, next_loss)));
         end
         wanted = index_of[at] < outcome_wanted[ch].size() ? outcome_wanted[ch][index_of[at]] : OUTCOME_FREE;
         if (wanted == OUTCOME_TRIGGER && !hit) begin
