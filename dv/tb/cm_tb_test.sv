@@ -82,6 +82,7 @@ module cm_tb_test
   `include "cm_tb_test_front.svh"
   `include "cm_tb_test_front_close.svh"
   `include "cm_tb_test_front_rise.svh"
+  `include "cm_tb_test_front_repeat.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
@@ -198,6 +199,7 @@ module cm_tb_test
     TEST_PILEUP_CLOSE_PAIR,
     TEST_PILEUP_ON_FALL,
     TEST_ONE_EDGE_PER_RISE,
+    TEST_RISE_REPEAT,
     TEST_NONE
   } test_e;
 
@@ -282,6 +284,7 @@ module cm_tb_test
       "pileup_close_pair":        return TEST_PILEUP_CLOSE_PAIR;
       "pileup_on_fall":           return TEST_PILEUP_ON_FALL;
       "one_edge_per_rise":        return TEST_ONE_EDGE_PER_RISE;
+      "rise_repeat":              return TEST_RISE_REPEAT;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -455,6 +458,12 @@ module cm_tb_test
   initial begin : p_one_edge_per_rise
     wait (run_test == TEST_ONE_EDGE_PER_RISE);
     one_edge_per_rise();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_rise_repeat
+    wait (run_test == TEST_RISE_REPEAT);
+    rise_repeat();
     run_done = 1'b1;
   end
 
