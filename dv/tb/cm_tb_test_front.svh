@@ -265,7 +265,7 @@
   endfunction
 
   function automatic real list_sample(int ch, longint edges[$], int index);
-    if (index >= edges.size()) return -1.0;
+    if (index < 0 || index >= edges.size()) return -1.0;
     return real'(edges[index] - cm_tb.u_adc.first_edge[ch]) / 2.0;
   endfunction
 
@@ -341,12 +341,17 @@
       edge_start = real'(cm_tb.u_adc.first_edge[ch]) + 2.0 * starts[at];
       close = at > 0 && starts[at] - starts[at - 1] < real'(ACCOUNT_CLOSE);
 
-      // Samples of this pulse alone, at least its first
+      // Samples of this pulse alone. Of pulses that reach the same first
+      // sample, the first one listed owns the samples and the others none.
       first = first_sample(starts[at]);
       last  = first + ACCOUNT_WINDOW / 2;
-      if (at + 1 < starts.size() && first_sample(starts[at + 1]) < last) begin
-        last = first_sample(starts[at + 1]) > first ? first_sample(starts[at + 1]) : first + 1;
+      for (int later = at + 1; later < starts.size(); later++) begin
+        if (first_sample(starts[later]) > first) begin
+          if (first_sample(starts[later]) < last) last = first_sample(starts[later]);
+          break;
+        end
       end
+      if (at > 0 && first_sample(starts[at - 1]) == first) last = first;
       own_edge = edge_within(ch, first, last);
 
       while (next_trigger < triggers.size() && real'(triggers[next_trigger]) < edge_start) begin
@@ -388,9 +393,16 @@
                              own_edge ? "has a rising edge of its own" : "is neither merged nor hidden"));
           tb_note($sformatf("%s: channel %0d codes from sample %0d:%s", label, ch, first - 6,
                             edge_trace(ch, first - 6, last + 4)));
-          tb_note($sformatf("%s: channel %0d next trigger at sample %0.1f, next loss at sample %0.1f",
-                            label, ch, list_sample(ch, triggers, next_trigger),
+          tb_note($sformatf("%s: channel %0d last trigger at sample %0.1f, next trigger at sample %0.1f, next loss at sample %0.1f",
+                            label, ch, list_sample(ch, triggers, next_trigger - 1),
+                            list_sample(ch, triggers, next_trigger),
                             list_sample(ch, losses, next_loss)));
+          if (next_trigger > 0) begin
+            int trigger_sample;
+            trigger_sample = $rtoi(list_sample(ch, triggers, next_trigger - 1));
+            tb_note($sformatf("%s: channel %0d codes from sample %0d:%s", label, ch,
+                              trigger_sample - 12, edge_trace(ch, trigger_sample - 12, trigger_sample + 8)));
+          end
         end
         wanted = index_of[at] < outcome_wanted[ch].size() ? outcome_wanted[ch][index_of[at]] : OUTCOME_FREE;
         if (wanted == OUTCOME_TRIGGER && !hit) begin
