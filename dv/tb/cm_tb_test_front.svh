@@ -56,7 +56,8 @@
   // agree with that list. The other two are judged by the rising-edge rule of
   // the Comrie-PSD Interface Specification, section 5.5, worked forward on the
   // codes sent, over the first ACCOUNT_WINDOW / 2 samples of the pulse and
-  // none of the next pulse's. A pulse with a rising edge there is neither.
+  // none of the next pulse's. A pulse is neither when a rising edge there is
+  // left over after the triggers and losses of the pulses before it.
   //
   // A merged pulse rises together with the pulse before (no step below
   // PU_THR between them), or its step crossing completes the derivative
@@ -255,11 +256,11 @@
     string text;
     text = "";
     for (int n = first < 0 ? 0 : first; n < last && n < edge_samples[ch].size(); n++) begin
-      text = {text, $sformatf(" %0d%s%s%s%s", cm_tb.u_adc.codes[ch][n],
-                              edge_samples[ch][n].repeated ? "r" : "",
-                              edge_samples[ch][n].rising ? "R" : "",
-                              edge_samples[ch][n].step_crossing ? "S" : "",
-                              edge_samples[ch][n].completed >= 0 ? "C" : "")};
+      text = {text, $sformatf(" %0d", cm_tb.u_adc.codes[ch][n])};
+      if (edge_samples[ch][n].repeated) text = {text, "r"};
+      if (edge_samples[ch][n].rising) text = {text, "R"};
+      if (edge_samples[ch][n].step_crossing) text = {text, "S"};
+      if (edge_samples[ch][n].completed >= 0) text = {text, "C"};
     end
     return text;
   endfunction
@@ -278,6 +279,7 @@
     longint losses[$];
     int     next_trigger;
     int     next_loss;
+    int     placed_edge;
     longint port_edge;
     int     kind;
     int unsigned value;
@@ -327,6 +329,7 @@
 
     next_trigger = 0;
     next_loss    = 0;
+    placed_edge  = -1;
     foreach (starts[at]) begin
       real edge_start;
       bit  close;
@@ -336,23 +339,27 @@
       bit  merged;
       bit  hidden;
       int  first;
+      int  reach;
       int  last;
+      int  unplaced;
       int  wanted;
       edge_start = real'(cm_tb.u_adc.first_edge[ch]) + 2.0 * starts[at];
       close = at > 0 && starts[at] - starts[at - 1] < real'(ACCOUNT_CLOSE);
 
-      // Samples of this pulse alone. Of pulses that reach the same first
-      // sample, the first one listed owns the samples and the others none.
+      // Samples of this pulse up to the next pulse's first one. A trigger or
+      // loss placed on an earlier pulse accounts for the first rising edge
+      // of that pulse's samples, even where it falls on a later pulse's.
       first = first_sample(starts[at]);
-      last  = first + ACCOUNT_WINDOW / 2;
+      reach = first + ACCOUNT_WINDOW / 2;
+      last  = reach;
       for (int later = at + 1; later < starts.size(); later++) begin
         if (first_sample(starts[later]) > first) begin
           if (first_sample(starts[later]) < last) last = first_sample(starts[later]);
           break;
         end
       end
-      if (at > 0 && first_sample(starts[at - 1]) == first) last = first;
-      own_edge = edge_within(ch, first, last);
+      unplaced = first > placed_edge ? first : placed_edge + 1;
+      own_edge = edge_within(ch, unplaced, last);
 
       while (next_trigger < triggers.size() && real'(triggers[next_trigger]) < edge_start) begin
         account.spurious++;
@@ -416,6 +423,14 @@
       end
       if (hit) next_trigger++;
       if (lost) next_loss++;
+      if (hit || lost) begin
+        for (int n = unplaced; n < reach && n < edge_samples[ch].size(); n++) begin
+          if (edge_samples[ch][n].rising) begin
+            placed_edge = n;
+            break;
+          end
+        end
+      end
     end
     while (next_trigger < triggers.size()) begin
       account.spurious++;
