@@ -30,6 +30,7 @@ module cm_tb_adc
   longint                      first_edge       [NUM_CHANNELS];
   bit                          log_codes;
   int                          codes            [NUM_CHANNELS][$];
+  bit                          repeats          [NUM_CHANNELS][$];
 
   // Codes that replace the generator's on the channel's next regular samples
   int                          driven           [NUM_CHANNELS][$];
@@ -95,7 +96,10 @@ module cm_tb_adc
           code = pg_next(ch);
           if (driven[ch].size() > 0) code = driven[ch].pop_front();
           if (first_edge[ch] < 0) first_edge[ch] = arrival;
-          if (log_codes) codes[ch].push_back(code);
+          if (log_codes) begin
+            codes[ch].push_back(code);
+            repeats[ch].push_back(underruns_pending[ch] > 0);
+          end
           if (underruns_pending[ch] > 0) begin
             underruns_pending[ch]--;
             last_regular[ch] = 1'b0;
