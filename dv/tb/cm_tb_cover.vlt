@@ -27,7 +27,7 @@ coverage_off -file "dv/*"
 // case's own next state, one of the five states, so the default arm for the
 // three unused 3-bit codes cannot be reached.
 // holds: default: begin
-coverage_off -file "*rtl/cm_front.sv" -lines 464-466
+coverage_off -file "*rtl/cm_front.sv" -lines 512-514
 
 // The sixteen channel registers use every 4-bit word offset, so the default
 // arm of the read decode cannot be reached.
