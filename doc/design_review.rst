@@ -172,8 +172,8 @@ held for the plan is listed below with the outcome in the design.
        fell below REARM.
      - high
      - The dead period lasts until the channel is armed again, and every
-       rising edge of the derivative detector in it, except the pulse's own
-       edge, is a counted dead-time loss.
+       rising edge in it, except the pulse's own edge, is a counted
+       dead-time loss.
      - tail_losses, loss_accounting (generated pulses against triggers and
        counted losses), the pair tests tail, own_late and rearm_loss
    * - 15
@@ -293,10 +293,15 @@ the design or of its checks rather than a fault of the plan.
        dead period as its own. The later pulse is then neither a decision
        nor a counted loss (22 of 1,616 pulses at 1 Mcps).
      - medium
-     - None. The specification defines losses by rising edges, and PU_THR
-       must be set below the rise of the smallest pulse to be counted. The
-       README lists it as a known issue.
-     - loss_accounting (merged pulses counted apart)
+     - A rising edge is also taken where the one-sample step crosses
+       PU_THR, on any derivative, and a crossing that completes the edge
+       before it in the same rise is not a new edge, so one rise gives one
+       edge. Pulses whose rises run together, with no step below PU_THR
+       between them, still count as one.
+     - loss_accounting (merged and hidden pulses counted apart),
+       pileup_close_pair, pileup_on_fall, one_edge_per_rise, rise_repeat,
+       the pair tests close_rise, fall_edge, one_edge_rise, repeat_rise,
+       slow_start and complete_window
    * - 23
      - The wait bound W = 15 T + max(T - 1, 1) is not reached for T of 3
        and more. At four channels the largest wait is 3 T + 1 on odd
