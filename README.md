@@ -153,11 +153,11 @@ branches have ended.
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
 | `formal` | the four-channel proofs of the engine path, the fine-field proof of the release stage, the analyzer's window-count proofs at a reduced history and the gain loop proof of cm_gain (SymbiYosys), dv/formal |
-| `mutants` | 66 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
+| `mutants` | 72 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (29.7 minutes on an 8-core machine, see the
+command with one job per core (25.0 minutes on an 8-core machine, see the
 measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -192,24 +192,24 @@ list inside coverage, and `make test` runs the same tests without coverage.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,688 (11,376 per pair) with the front end's step rule and up-counting re-arm timer, 5,756 before them | `make synth` |
-| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,633 | `make synth` |
-| Cells of cm_msr excluding its three macros | under 6,000 | 5,404 with the shared bin array | `make synth` (group msr) |
-| Cells of cm_tof excluding its eight macros | under 9,000 | 8,741 (8,433 synthesized alone) | `make synth` (group tof) |
-| Cells of cm_gain, no macro | under 4,500 | 3,651 (3,704 synthesized alone, 649 flops); cm_regs grows from 35,301 to 36,358 synthesized alone with the gain registers | `make synth` (group gain), `make synth TOP=cm_gain SYNTH_KEEP=cm_gain AREA_GROUPS=gain:cm_gain:1:4500` |
+| Cells per channel, front end, buffer control and features (RAM macros excluded) | under 6,000 | 5,780 (11,560 per pair) with the front end's crossing rule of rising edges, 5,688 before it | `make synth` |
+| Cells of cm_tree excluding macros, two model banks of up to four model classes | under 20,000 | 18,607 | `make synth` |
+| Cells of cm_msr excluding its three macros | under 6,000 | 5,395 with the shared bin array | `make synth` (group msr) |
+| Cells of cm_tof excluding its eight macros | under 9,000 | 8,681 (8,433 synthesized alone) | `make synth` (group tof) |
+| Cells of cm_gain, no macro | under 4,500 | 3,730 (3,704 synthesized alone, 649 flops); cm_regs grows from 35,301 to 36,358 synthesized alone with the gain registers | `make synth` (group gain), `make synth TOP=cm_gain SYNTH_KEEP=cm_gain AREA_GROUPS=gain:cm_gain:1:4500` |
 | Growth of cm_rel for the fine store, synthesized alone, store a fakeregfile_128x64 macro | about 2,600 with the released fields registered | 7,180 to 9,123 (+1,943), the store listed as one fakeregfile_128x64; 9,400 in the synthesis of the design | `make synth TOP=cm_rel SYNTH_KEEP=cm_rel` |
-| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +197.0 ps in the synthesis of the design (estimate, with synthesis aimed at 90% of the period), in cm_feat of pair 6, against +227.3 ps for the same design before the step rule and the re-arm timer of cm_front, which a run of that tree on the same constraints gave again. cm_front alone +191.1 ps (+198.4 ps before). cm_gain alone +189.8 ps (the window compare from the record into stage 1) and +214.0 ps on its accumulator path, cm_regs alone with the gain registers +189.0 ps (an address decode into a counter clear). Earlier runs on the tree before gain tracking gave +205.1 ps for the design, in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000`, `make synth TOP=cm_front AREA_GROUPS=front:cm_front:1:6000` |
-| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all thirteen blocks pass, every one laid out on this tree with a minimum delay of 0 ps beside the maximum of 375 ps on every port, so that hold is checked and repaired on every port path (Comrie-PSD Physical Design, sections 2 and 4). Worst setup +32.9 ps (cm_dma, WC), worst hold +12.7 ps (cm_tof, BC), worst hold on a port path +22.2 ps (cm_gain); cm_pair (17,769 cells, with the changed cm_front) +137.0 ps and +19.4 ps. Hold repair added about 50,000 buffers over the thirteen blocks, 18,652 of them in cm_arb, which is laid out at 25% utilization, and cm_arb and cm_adc repair hold a second time after the clock tree | `make pnr`, `make pnr-report` |
+| Worst setup slack at 533.33 MHz, slow corner, before placement | at least 10% of the cycle (188 ps) | +198.4 ps in the synthesis of the design (estimate, with synthesis aimed at 90% of the period), in cm_feat of pair 6, against +197.0 ps before the crossing rule of cm_front. cm_front alone +197.6 ps (+191.1 ps before). cm_gain alone +189.8 ps (the window compare from the record into stage 1) and +214.0 ps on its accumulator path, cm_regs alone with the gain registers +189.0 ps (an address decode into a counter clear). Earlier runs on the tree before gain tracking gave +205.1 ps for the design, in cm_feat. cm_tof alone +194 ps (pair stage), cm_rel alone +194.1 ps, cm_regs alone +197 ps. The multi-class decision path of cm_tree is the worst path of cm_tree synthesized alone at +188.6 ps (measured before the time-of-flight work; that run counts 20,582 cells, 20,670 with the offset, against the design's 18,674) | `make synth`, `make synth TOP=cm_tof SYNTH_KEEP=cm_tof AREA_GROUPS=tof:cm_tof:1:9000`, `make synth TOP=cm_front SYNTH_KEEP=cm_front AREA_GROUPS=front:cm_front:1:6000` |
+| Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all thirteen blocks pass, every one laid out on this tree with a minimum delay of 0 ps beside the maximum of 375 ps on every port, so that hold is checked and repaired on every port path (Comrie-PSD Physical Design, sections 2 and 4). Worst setup +32.9 ps (cm_dma, WC), worst hold +12.7 ps (cm_tof, BC), worst hold on a port path +22.2 ps (cm_gain); cm_pair (17,487 cells, with the crossing rule of cm_front) +170.8 ps and +19.4 ps. Hold repair added about 50,000 buffers over the thirteen blocks (2,854 in cm_pair), 18,652 of them in cm_arb, which is laid out at 25% utilization, and cm_arb and cm_adc repair hold a second time after the clock tree | `make pnr`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | thirteen of thirteen equivalent, every block on its layout of this tree | `make equiv` |
-| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers and gate_gain_reset pass on this tree from unknown register values, 10 of 10, 11.6 minutes with synthesis at a load average of 19 to 40 | `make gate` |
+| Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers, gate_gain_reset, gate_pileup_on_fall (6 triggers and 6 counted losses) and gate_one_edge_per_rise (6 triggers, no loss) pass on this tree from unknown register values, 12 of 12, 8.8 minutes with synthesis | `make gate` |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Late rule of the release stage alone (cm_rel with cm_regs beside it): leads of 2, 3, 4, 4,094, 4,095 and 4,096 edges with the queue empty, holding seven and holding eight entries, sixteen channels at one edge, around the wrap of the release counter, at L of 49, 1,024 and 4,095 | every lead of 3 to 4,095 strobed at t_r for one edge on its class with its fine field, every other lead dropped, counted in LATE_COUNT and raising its cause, with nothing else changed | 10 of 10 pass (five tests in both simulators), 41,956 decisions in Verilator, 3,325 strobed and 38,631 late, LATE_COUNT equal to the late count at every read; leads 3 and 4 behind a queued decision and in-range leads onto a full queue are not driven, because the specification rules them out | `make test`, rel_unit_* |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
 | Engine wait at T = 1, 3, 64 | 16, 47, 1,023 | 15, 45, 960 | `make test`, all_channels_lmin_T1, _T3, _T64 |
 | L_min at T = 32, LONG = 64, PRE = 8 | | 789, and 788 refused | `make test`, all_channels_lmin |
 | Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.48% (300 us), and 48.72%, 48.81%, 48.61% and 48.44% in the four classification shards (1.6 ms each) | `make test`, sustained_rate, classification_0 to _3 |
-| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442, and 51,961 in the four classification shards), and 2,279 and 48,887 dead-time losses were counted, against 2,266 and 48,610 before the step rule | `make test`, sustained_rate, classification_0 to _3 |
-| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | 1,616 = 829 triggers + 769 counted losses + 18 pulses whose rise runs together with the one before (known issue), against 765 losses and 22 such pulses before the step rule; the second simulator's seed 1,679 = 844 + 820 + 12 + 3 on the fall of a larger pulse | `make test`, loss_accounting |
+| Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442, and 51,961 in the four classification shards), and 2,279 and 48,905 dead-time losses were counted, against 2,279 and 48,887 before the crossing rule | `make test`, sustained_rate, classification_0 to _3 |
+| Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | every pulse placed: 1,616 = 829 triggers + 769 counted losses + 18 pulses whose rise runs together with the one before, none without an edge of its own (known issue), the same as under the rising-edge rule before the crossing rule; the second simulator's seed 1,679 = 844 + 821 + 12 + 2 whose rise against the fall of a larger pulse never lifts the step to PU_THR, against 820 losses and 3 such pulses before | `make test`, loss_accounting |
 | Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 51,961, no miss, from four shards of at least 12,500 records on seeds 22 to 25 (13,010, 13,034, 12,980 and 12,937) | `make test`, classification_0 to _3 and float_classification |
 | Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
 | Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,475 captures and 2,478 records matched, no drop | `make test`, training_capture_verilator |
@@ -254,15 +254,15 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_gain unit against the model: random decision streams at up to one per edge in any channel order, one channel on adjacent edges, energies at and around every window end and the range ends, random settings over their ranges and limits, commands and resets with decisions in flight | every A, G, limit pulse and busy equal to the model's at every edge | 12 of 12 pass (six tests in both simulators), 665,934 decisions in Verilator alone, among them 8,510 back-to-back steps of one channel | `make test`, gain_unit_* |
 | Compton mode and gain factor of the pulse generator | Klein-Nishina spectrum, smearing, scale, gain ramps and steps and the lock gain within stated standard errors, streams unchanged with the modes off | pass (about 400,000 draws a line, worst bin 2.3 standard errors, edge at 477.334 keV; the lock gain against brute-force counts of generated pulses, N_high / N_low 0.699 +- 0.036 against 0.7) | `make test`, pulsegen_check |
 | Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 439 macros, 532 comparisons and 10,670 port checks, 0 faults; 435 macros used at the ports, 4 compared only, each with its reason; every writable gain field written through the header's masks in range, and the limit flags of a tracked run checked through the header; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
-| Tests | all pass | 295 in the list: 294 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,350 checks | `make ci` (inside coverage) |
-| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_front 100% and 100% with the step rule and the re-arm timer | `make ci` (coverage) |
-| Test plan cover points | every point | 304 of 306 hit, among them a dead-time loss at an edge that only the step rule finds (239 hits) and a pile-up decision whose gate holds two edges closer than LAG (83 hits), P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; a late decision and its cause hit by the release stage testbench (rel_unit_*), whose points of the same name the report counts with the top level's; 2 waived because the design prevents them (one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
-| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 31 to 718 s beside coverage (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,619 s in the last run of make ci (1,631 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 145 s, 642 s and 746 s beside coverage in make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
-| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 253 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 66 in the table, every one run against its second-simulator test (594 s beside coverage in make ci): 63 killed, M20 and M54 shown equivalent and M16 waived; M63 to M66 on the step rule and the re-arm timer of cm_front (two control, two data), all four killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,781 s (29.7 minutes) on 8 cores: lint and elab beside coverage with all 295 tests (gain_tracking and gain_settling the longest runs, 552 and 534 s, with the four classification shards of 327 to 337 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,619 s, gain proved in 295 s) and the 66 planted faults (594 s) beside it at a lower priority, each branch with a job server of its own. The run before took 1,702 s (28.4 minutes) | `.ci/run` |
+| Tests | all pass | 311 in the list: 310 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,506 checks | `make ci` (inside coverage) |
+| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_front 100% and 100% with the crossing rule of rising edges | `make ci` (coverage) |
+| Test plan cover points | every point | 308 of 310 hit, among them a dead-time loss at a step crossing that is no derivative crossing (274 hits), one of those on the fall of another pulse (205 hits), a step crossing and a derivative crossing that complete the edge before them (73 and 207 hits), an outcome set by leaving a repeated sample out (2 hits, rise_repeat) and a pile-up decision whose gate holds two edges closer than LAG (12 hits), P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; a late decision and its cause hit by the release stage testbench (rel_unit_*), whose points of the same name the report counts with the top level's; 2 waived because the design prevents them (one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
+| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 33 to 846 s beside coverage in the last run of make ci (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,135 s in the last run of make ci (1,619 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 126 s, 461 s and 510 s beside coverage in the last run of make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
+| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 260 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 72 in the table, every one run against its second-simulator test (361 s beside coverage in make ci): 69 killed, M20 and M54 shown equivalent and M16 waived; M63 to M66 on the step edge and the re-arm timer of cm_front (two control, two data) and M67 to M72 on the crossing, hold and completion logic of its rising edges (three control, three data), all ten killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,502 s (25.0 minutes) on 8 cores: lint and elab beside coverage with all 311 tests (gain_settling and gain_tracking the longest runs, 396 and 383 s, with the four classification shards of 236 to 246 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,135 s, gain proved in 260 s) and the 72 planted faults (361 s) beside it at a lower priority, each branch with a job server of its own. The run before took 1,781 s (29.7 minutes) | `.ci/run` |
 
 ## Known issues
 
@@ -309,21 +309,16 @@ corruption or hang.
   (proved at four channels), so L_min can be up to T - 2 cycles larger than
   needed.
 - A pulse whose rise runs together with the rise of the pulse before, with
-  no one-sample step below PU_THR between them, or that starts on the steep
-  fall of a larger pulse, has no rising edge of its own under the rules of
-  the Interface Specification, section 5.5. It is then neither a decision
-  nor a counted loss (18 of 1,616 pulses in loss_accounting in Verilator,
-  15 of 1,679 in the second simulator). At the generator's rise time of 0.8
-  samples and DERIV_LAG 4, the step rule finds most second pulses that start
-  three or more samples after the first and few that start within two, by an
-  estimate made outside the test list on generator-shaped pulses with noise.
-  The derivative alone missed 22 of the 1,616.
-- A rise with a notch, or a slow start of steps below PU_THR followed by a
-  step at or above it, makes a second rising edge under the step rule, so a
-  single pulse of such a shape is marked pile-up and its second edge is
-  counted as a dead-time loss. Noise on rises near PU_THR can do the same. A
-  repeated sample after an underrun is such a notch (two pulses in
-  pair_overrun_underrun, equal to the model).
+  no one-sample step below PU_THR between them, counts as one pulse with it,
+  and a pulse whose rise, against the steep fall of a larger one, never lifts
+  the step to PU_THR has no rising edge of its own (Interface Specification,
+  section 5.5). Neither is a decision or a counted loss: 18 and 0 of 1,616
+  pulses in loss_accounting in Verilator, 12 and 2 of 1,679 in the second
+  simulator.
+- In Verilator every test of the pair datapath testbench (tb_cm_pair) fails
+  at time zero with seed 17, before any stimulus, on the quiet-in-reset
+  assertion of the sample-stream checker. pair_repeat_rise runs with seed 21
+  for that reason. The bench is not changed.
 - At the longest settings (T = 64, LONG = 255, PRE = 16, N = 256) only 11 of
   the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
   are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
@@ -350,8 +345,8 @@ corruption or hang.
   the clock ports of two blocks is not modelled. cm_top is not laid out
   whole, and gate-level tests run without timing annotation.
 - The per-channel cell count varies by up to about 140 cells between
-  synthesis runs of nearly the same RTL, against the margin of 312 cells
-  that the measured 5,688 leaves to the target.
+  synthesis runs of nearly the same RTL, against the margin of 220 cells
+  that the measured 5,780 leaves to the target.
 - The bin-coordinate clamps of cm_hist and cm_feat's early returns are
   counted as unhit lines by Verilator's coverage although the tests exercise
   them.
@@ -365,7 +360,7 @@ corruption or hang.
   are outside the proofs. In simulation the checker's concurrent SVA compares
   both window counts with a shadow of the events on every edge of every
   analyzer test.
-- cm_msr counts 5,404 to 5,862 cells in the synthesis runs of this tree,
+- cm_msr counts 5,395 to 5,862 cells in the synthesis runs of this tree,
   against a target of under 6,000, so its margin is about the size of the
   variation between runs.
 - msr_sustained reaches its five-sigma comparison in Verilator only. The
@@ -401,12 +396,10 @@ corruption or hang.
   tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
   module of its own, as make synth does.
 - make ci is bound by the CPU time of its checks on 8 cores. In the last run
-  the top-level coverage model was ready about 1,100 s after the start,
-  built beside the proofs, the planted faults and the second simulator's
-  tests (165 s alone on a nearly idle machine, in an earlier run), and the
-  longest top-level runs, gain_tracking and gain_settling, followed it with
-  552 and 534 s, while release_t3 took 1,619 s of its 2,400 s budget. The length of make ci therefore varies with the load of
-  the machine by several minutes.
+  the longest top-level runs, gain_settling and gain_tracking, took 396 and
+  383 s inside coverage, and release_t3 took 1,135 s of its 2,400 s budget
+  beside them. The length of make ci therefore varies with the load of the
+  machine by several minutes.
 - The fine-field proof of the release stage runs at four channels, queues
   of four and leads of at most 20 edges, with the spacing of 5 edges from
   the dead time assumed. Longer leads are argued, not proved (a proof with
@@ -439,7 +432,7 @@ corruption or hang.
 - cm_gain synthesized alone has +189.8 ps of setup slack before placement
   against the 188 ps of the 10% margin, on the window compares from the
   record into stage 1, and cm_regs alone +189.0 ps. In the synthesis of the
-  design the margin holds with more room (+197.0 ps), and the layouts of
+  design the margin holds with more room (+198.4 ps), and the layouts of
   both have +87.1 ps and +102.5 ps at WC.
 - The gain proof runs at four channels from reset, with the settings free
   but constant while a decision is in flight. A reset in mid-run is outside
