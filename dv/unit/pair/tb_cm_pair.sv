@@ -831,6 +831,8 @@ module tb_cm_pair;
 
   `include "tb_cm_pair_rise_cases.svh"
 
+  `include "tb_cm_pair_idle_lag.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -957,6 +959,12 @@ module tb_cm_pair;
           pg_set(ch, "noise_rms", 0.0);
         end
       end
+      "idle_lag": begin
+        for (int ch = 0; ch < DRIVEN; ch++) begin
+          settings[ch].deriv_lag = 1;
+          pg_set(ch, "noise_rms", 0.0);
+        end
+      end
       "fall_edge", "one_edge_rise", "repeat_rise", "slow_start", "complete_window": begin
         for (int ch = 0; ch < DRIVEN; ch++) begin
           pg_set(ch, "noise_rms", 0.0);
@@ -1039,6 +1047,7 @@ module tb_cm_pair;
       "long_wait": long_wait();
       "seed_step": seed_step();
       "idle_threshold": idle_threshold();
+      "idle_lag": idle_lag();
       "fall_edge": fall_edge();
       "one_edge_rise": one_edge_rise();
       "repeat_rise": repeat_rise();
