@@ -97,16 +97,34 @@ module cm_front_checker
   logic [SAMPLE_W-1:0] signal_delay2_q;
   logic                repeated_delay1_q;
   logic                repeated_delay2_q;
+  logic [         3:0] lag_delay1_q;
+  logic [         3:0] lag_delay2_q;
 
   assign signal_in = regs_front_channel_i[adc_front_sample_i.odd].polarity ?
                      ~adc_front_sample_i.code : adc_front_sample_i.code;
 
+  // LAG is carried with the sample because the design takes it for its tap
+  // at stage 0. A CH_CTRL write in the order-free edges of a sample then
+  // gives both taps the same LAG.
   always_ff @(posedge clk_i) begin
     signal_delay1_q   <= signal_in;
     signal_delay2_q   <= signal_delay1_q;
     repeated_delay1_q <= adc_front_sample_i.repeated;
     repeated_delay2_q <= repeated_delay1_q;
+    lag_delay1_q      <= regs_front_channel_i[adc_front_sample_i.odd].deriv_lag;
+    lag_delay2_q      <= lag_delay1_q;
   end
+
+  // Tap index of a LAG, clamped to the history. A LAG outside 1 to 8 fails
+  // the gate rules below.
+  function automatic logic [LAG_INDEX_W-1:0] lag_to_index(input logic [3:0] lag);
+    if (lag == '0) begin
+      return '0;
+    end else if (lag > 4'(LAG_MAX)) begin
+      return LAG_INDEX_W'(LAG_MAX - 1);
+    end
+    return LAG_INDEX_W'(lag - 4'd1);
+  endfunction
 
   // ==========================================================================
   // Trigger rules
@@ -129,13 +147,15 @@ module cm_front_checker
   for (genvar ch = 0; ch < 2; ch++) begin : g_channel
     localparam logic Odd = ch[0];
 
-    logic               event_trigger;
-    logic               event_gate_end;
-    logic               gate_pending_q;
-    logic [SINCE_W-1:0] since_trigger_q;
-    logic               seen_trigger_q;
-    logic [        5:0] event_wait_q;
-    logic               event_pending_q;
+    logic                   event_trigger;
+    logic                   event_gate_end;
+    logic                   gate_pending_q;
+    logic [    SINCE_W-1:0] since_trigger_q;
+    logic                   seen_trigger_q;
+    logic [DEAD_TIME_W-1:0] dead_time_q;
+    logic [   SAMPLE_W-1:0] trig_threshold_q;
+    logic [            5:0] event_wait_q;
+    logic                   event_pending_q;
 
     assign event_trigger  = front_feat_trigger_o.valid && front_feat_trigger_o.odd == Odd;
     assign event_gate_end = front_feat_gate_end_o.valid && front_feat_gate_end_o.odd == Odd;
@@ -161,17 +181,22 @@ module cm_front_checker
         adc_front_sample_i.valid, 2
     ));
 
-    // Samples of this channel since its last trigger
+    // Samples of this channel since its last trigger, and the dead time and
+    // THR that the design took at that trigger
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        since_trigger_q <= '0;
-        seen_trigger_q  <= 1'b0;
+        since_trigger_q  <= '0;
+        seen_trigger_q   <= 1'b0;
+        dead_time_q      <= '0;
+        trig_threshold_q <= '0;
       end else if (update_i && update_odd_i == Odd) begin
         if (seed_i) begin
           seen_trigger_q <= 1'b0;
         end else if (trigger_i) begin
-          since_trigger_q <= SINCE_W'(1);
-          seen_trigger_q  <= 1'b1;
+          since_trigger_q  <= SINCE_W'(1);
+          seen_trigger_q   <= 1'b1;
+          dead_time_q      <= regs_front_dead_time_i[ch];
+          trig_threshold_q <= regs_front_channel_i[ch].trig_threshold;
         end else if (since_trigger_q != '1) begin
           since_trigger_q <= since_trigger_q + SINCE_W'(1);
         end
@@ -181,7 +206,7 @@ module cm_front_checker
     assert_dead_time_spacing :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_i && update_odd_i == Odd && trigger_i && seen_trigger_q |->
-      since_trigger_q >= SINCE_W'(regs_front_dead_time_i[ch]));
+      since_trigger_q >= SINCE_W'(dead_time_q));
 
     // Each trigger event is followed by its gate end before the next one
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -225,7 +250,7 @@ module cm_front_checker
     assert_peak_reaches_threshold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_trigger |-> front_feat_trigger_o.peak >= $signed(
-        {1'b0, regs_front_channel_i[ch].trig_threshold}
+        {1'b0, trig_threshold_q}
     ));
 
     // A pulse never moves its own baseline
@@ -297,13 +322,9 @@ module cm_front_checker
     assign compared  = !repeated_delay2_q;
     assign threshold = $signed({1'b0, regs_front_channel_i[ch].pileup_threshold});
 
-    // Clamped to keep the tap in range. A LAG outside 1 to 8 fails the gate
-    // rules above.
-    assign lag_index = regs_front_channel_i[ch].deriv_lag == '0 ? '0 :
-                       regs_front_channel_i[ch].deriv_lag > 4'(LAG_MAX) ?
-                       LAG_INDEX_W'(LAG_MAX - 1) :
-                       LAG_INDEX_W'(regs_front_channel_i[ch].deriv_lag - 4'd1);
-    assign lag_last  = (EDGE_AGE_W + 1)'(lag_index);
+    // The completion window takes LAG at stage 2, as the design does
+    assign lag_index = lag_to_index(lag_delay2_q);
+    assign lag_last  = (EDGE_AGE_W + 1)'(lag_to_index(regs_front_channel_i[ch].deriv_lag));
 
     // Every sample before the seed is s[n0], so d[n0] and e[n0] are 0
     assign slope_now = seed_i ? '0 :
