@@ -13,7 +13,7 @@
   localparam int IDLE_LAG_LEAD = 40;
   localparam int IDLE_LAG_LENGTH = 260;
   localparam int IDLE_LAG_RESTORE = 240;
-  localparam int IDLE_LAG_SHOWN = 3;
+  localparam int IDLE_LAG_BY_HAND = 3;
 
   localparam int TAKES_OLD = 0;
   localparam int TAKES_NEW = 1;
@@ -84,8 +84,8 @@
   // Rising edges of the block, as sample numbers from its first rising
   // sample, with sample i taking lags[i]. The rule state of the driven stream
   // is put aside and restored, so the running rule is left as it was. The
-  // lead-in is flat for more than LAG_MAX samples, so a seed at its first
-  // sample gives the state that the stream has there.
+  // lead-in is flat for more than LAG_MAX samples, so starting from a seed at
+  // its first sample gives the edges that the running stream has.
   function automatic void idle_lag_replay(input int ch, input int codes[$], input int lags[$],
                                           ref int edges[$]);
     idle_lag_rule_t saved;
@@ -227,16 +227,7 @@
         case (idle_lag_takes(port_slot(ch, sample_port[ch][base+i]), done))
           TAKES_NEW: lags.push_back(IDLE_LAG_NEW);
           TAKES_OLD: lags.push_back(IDLE_LAG_OLD);
-          default: begin
-            int bit_index;
-            bit_index = 0;
-            foreach (free[f]) begin
-              if (free[f] == i) begin
-                bit_index = f;
-              end
-            end
-            lags.push_back(mask[bit_index] ? IDLE_LAG_NEW : IDLE_LAG_OLD);
-          end
+          default: lags.push_back(mask[i-free[0]] ? IDLE_LAG_NEW : IDLE_LAG_OLD);
         endcase
       end
       idle_lag_replay(ch, codes, lags, found);
@@ -247,7 +238,7 @@
     // s + 2) is the only order-free one. With LAG 1, d = 49 is below PU_THR
     // and sample 2 (2,754, LAG 8, d = 1,754) is a derivative crossing and a
     // rising edge. With LAG 8, d = 2,135 and sample 2 crosses nothing.
-    if (offset == IDLE_LAG_SHOWN) begin
+    if (offset == IDLE_LAG_BY_HAND) begin
       int with_old[$] = '{0, 2};
       int with_new[$] = '{0};
       check(idle_lag_takes(slot, done) == TAKES_OLD &&
