@@ -83,6 +83,7 @@ module cm_tb_test
   `include "cm_tb_test_front_close.svh"
   `include "cm_tb_test_front_rise.svh"
   `include "cm_tb_test_front_repeat.svh"
+  `include "cm_tb_test_front_idle.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
@@ -200,6 +201,7 @@ module cm_tb_test
     TEST_PILEUP_ON_FALL,
     TEST_ONE_EDGE_PER_RISE,
     TEST_RISE_REPEAT,
+    TEST_IDLE_LAG_WRITE,
     TEST_NONE
   } test_e;
 
@@ -285,6 +287,7 @@ module cm_tb_test
       "pileup_on_fall":           return TEST_PILEUP_ON_FALL;
       "one_edge_per_rise":        return TEST_ONE_EDGE_PER_RISE;
       "rise_repeat":              return TEST_RISE_REPEAT;
+      "idle_lag_write":           return TEST_IDLE_LAG_WRITE;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -464,6 +467,12 @@ module cm_tb_test
   initial begin : p_rise_repeat
     wait (run_test == TEST_RISE_REPEAT);
     rise_repeat();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_idle_lag_write
+    wait (run_test == TEST_IDLE_LAG_WRITE);
+    idle_lag_write();
     run_done = 1'b1;
   end
 
