@@ -83,6 +83,7 @@ module cm_tb_test
   `include "cm_tb_test_front_close.svh"
   `include "cm_tb_test_front_rise.svh"
   `include "cm_tb_test_front_repeat.svh"
+  `include "cm_tb_test_front_idle_random.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
@@ -200,6 +201,7 @@ module cm_tb_test
     TEST_PILEUP_ON_FALL,
     TEST_ONE_EDGE_PER_RISE,
     TEST_RISE_REPEAT,
+    TEST_IDLE_SETTINGS_RANDOM,
     TEST_NONE
   } test_e;
 
@@ -285,6 +287,7 @@ module cm_tb_test
       "pileup_on_fall":           return TEST_PILEUP_ON_FALL;
       "one_edge_per_rise":        return TEST_ONE_EDGE_PER_RISE;
       "rise_repeat":              return TEST_RISE_REPEAT;
+      "idle_settings_random":     return TEST_IDLE_SETTINGS_RANDOM;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -464,6 +467,17 @@ module cm_tb_test
   initial begin : p_rise_repeat
     wait (run_test == TEST_RISE_REPEAT);
     rise_repeat();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_idle_settings_random
+    int runs;
+    int run_samples;
+    wait (run_test == TEST_IDLE_SETTINGS_RANDOM);
+    if (!$value$plusargs("idle_runs=%d", runs)) runs = 6;
+    if (!$value$plusargs("idle_samples=%d", run_samples)) run_samples = 12000;
+    cm_tb.cycle_budget = 200000 + longint'(runs) * (2 * longint'(run_samples) + 30000);
+    idle_settings_random(runs, run_samples);
     run_done = 1'b1;
   end
 
