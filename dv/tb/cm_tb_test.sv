@@ -84,6 +84,7 @@ module cm_tb_test
   `include "cm_tb_test_front_rise.svh"
   `include "cm_tb_test_front_repeat.svh"
   `include "cm_tb_test_front_idle.svh"
+  `include "cm_tb_test_front_idle_random.svh"
   `include "cm_tb_test_capture.svh"
   `include "cm_tb_test_regs.svh"
   `include "cm_tb_test_swap.svh"
@@ -202,6 +203,7 @@ module cm_tb_test
     TEST_ONE_EDGE_PER_RISE,
     TEST_RISE_REPEAT,
     TEST_IDLE_LAG_WRITE,
+    TEST_IDLE_SETTINGS_RANDOM,
     TEST_NONE
   } test_e;
 
@@ -288,6 +290,7 @@ module cm_tb_test
       "one_edge_per_rise":        return TEST_ONE_EDGE_PER_RISE;
       "rise_repeat":              return TEST_RISE_REPEAT;
       "idle_lag_write":           return TEST_IDLE_LAG_WRITE;
+      "idle_settings_random":     return TEST_IDLE_SETTINGS_RANDOM;
       default: return TEST_NONE;
     endcase
   endfunction
@@ -473,6 +476,17 @@ module cm_tb_test
   initial begin : p_idle_lag_write
     wait (run_test == TEST_IDLE_LAG_WRITE);
     idle_lag_write();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_idle_settings_random
+    int runs;
+    int run_samples;
+    wait (run_test == TEST_IDLE_SETTINGS_RANDOM);
+    if (!$value$plusargs("idle_runs=%d", runs)) runs = 6;
+    if (!$value$plusargs("idle_samples=%d", run_samples)) run_samples = 12000;
+    cm_tb.cycle_budget = 200000 + longint'(runs) * (2 * longint'(run_samples) + 30000);
+    idle_settings_random(runs, run_samples);
     run_done = 1'b1;
   end
 
