@@ -316,9 +316,10 @@ corruption or hang.
   pulses in loss_accounting in Verilator, 12 and 2 of 1,679 in the second
   simulator.
 - In Verilator every test of the pair datapath testbench (tb_cm_pair) fails
-  at time zero with seed 17, before any stimulus, on the quiet-in-reset
-  assertion of the sample-stream checker. pair_repeat_rise runs with seed 21
-  for that reason. The bench is not changed.
+  at time zero with some seeds, before any stimulus, on the quiet-in-reset
+  assertion of the sample-stream checker. Of the seeds run, 17, 204 and 205
+  do so. pair_repeat_rise runs with seed 21 for that reason. The bench is not
+  changed.
 - At the longest settings (T = 64, LONG = 255, PRE = 16, N = 256) only 11 of
   the 16 captures of a sixteen-channel coincidence are guaranteed. The rest
   are dropped and counted in FAB_DROP_WAVE, because the pair buffer holds
@@ -413,6 +414,16 @@ corruption or hang.
   gain settings) are judged at their completion edge when they meet the edge
   at which STATUS.IDLE is set, and the Interface Specification gives no
   order-free rule for them.
+- cm_front takes DERIV_LAG for its history tap as a sample enters the block
+  and for the completion window two edges later, and PRE for the baseline
+  tap and for the gate count in the same way. A CH_CTRL or CH_GATE0 write
+  that completes between those edges gives that sample the old value for one
+  use and the new value for the other, where the Interface Specification,
+  section 16, says that the sample takes the old or the new value. Such a
+  write is accepted only while STATUS.IDLE is set, losses are not counted
+  without RUN and the seed of the next run clears the edge state, so nothing
+  differs at the ports. The front-end checker takes each setting where the
+  block does, and no test looks for a sample that mixes the two values.
 - register_header runs in the second simulator only. Verilator builds each
   of its steps as one C++ function of some 30,000 lines, and with it the
   top-level model build took 1,577 s of the 1,800 s allowed in make ci.
