@@ -157,8 +157,8 @@ branches have ended.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (25.0 minutes on an 8-core machine, see the
-measured results). `make
+command with one job per core (34.9 minutes on an 8-core machine in the
+last run, see the measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
 area targets and the five worst paths. `make pnr`, `make pnr-report`,
@@ -210,6 +210,7 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Engine utilization at 16 x 1 Mcps Poisson, T = 32 | printed | 48.48% (300 us), and 48.72%, 48.81%, 48.61% and 48.44% in the four classification shards (1.6 ms each) | `make test`, sustained_rate, classification_0 to _3 |
 | Pulses lost by the engine at that rate | none | none: every trigger gave one record (2,442, and 51,961 in the four classification shards), and 2,279 and 48,905 dead-time losses were counted, against 2,279 and 48,887 before the crossing rule | `make test`, sustained_rate, classification_0 to _3 |
 | Generated pulses against triggers and counted losses, 16 x 1 Mcps, T = 32 | every pulse a trigger or a counted loss | every pulse placed: 1,616 = 829 triggers + 769 counted losses + 18 pulses whose rise runs together with the one before, none without an edge of its own (known issue), the same as under the rising-edge rule before the crossing rule; the second simulator's seed 1,679 = 844 + 821 + 12 + 2 whose rise against the fall of a larger pulse never lifts the step to PU_THR, against 820 losses and 3 such pulses before | `make test`, loss_accounting |
+| Channel settings written while idle as pulses arrive: DERIV_LAG 1 to 8 completing at every edge from the first rising sample's port edge p to p + 13 and at s + 3 of its slot edge s; every front-end setting of six channels at random legal values between six runs, DERIV_LAG changes at every completion edge from p - 2 to p + 15 | nothing counted, raised, strobed or written to the ring while idle, each sample of the order-free edges (Interface Specification, section 16) with the old or the new LAG, every run after the writes equal to the model | in both simulators: 15 directed writes with CH_TRIGGERS, CH_LOSSES and RING_WPTR unchanged and no strobe, then 4 records of 4 matched at LAG 8; 252 random writes (102 DERIV_LAG changes, 5 or 6 at each offset, 18 POLARITY changes) with nothing moved while idle and 427 records of 427 matched; at unit level the rising edges of both channels at each of the 14 offsets are among those the rule allows, at s + 3 the edges at samples 0 and 2 (3,135 on LAG 1), and the bound front-end checker passes every sample | `make test`, idle_lag_write, idle_settings_random, pair_idle_lag |
 | Decisions agreeing with the float64 NumPy evaluation of the unquantized trees | at least 99.8% of 50,000 | 100.000% of 51,961, no miss, from four shards of at least 12,500 records on seeds 22 to 25 (13,010, 13,034, 12,980 and 12,937) | `make test`, classification_0 to _3 and float_classification |
 | Ratio-node results against exact fractions | every result | 0 mismatches | `make test`, the ratios_* checks |
 | Event and waveform rings against the reference model, 16 x 1 Mcps, random AXI backpressure | byte for byte, every gap a counted drop | 1,475 captures and 2,478 records matched, no drop | `make test`, training_capture_verilator |
@@ -254,15 +255,15 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_gain unit against the model: random decision streams at up to one per edge in any channel order, one channel on adjacent edges, energies at and around every window end and the range ends, random settings over their ranges and limits, commands and resets with decisions in flight | every A, G, limit pulse and busy equal to the model's at every edge | 12 of 12 pass (six tests in both simulators), 665,934 decisions in Verilator alone, among them 8,510 back-to-back steps of one channel | `make test`, gain_unit_* |
 | Compton mode and gain factor of the pulse generator | Klein-Nishina spectrum, smearing, scale, gain ramps and steps and the lock gain within stated standard errors, streams unchanged with the modes off | pass (about 400,000 draws a line, worst bin 2.3 standard errors, edge at 477.334 keV; the lock gain against brute-force counts of generated pulses, N_high / N_low 0.699 +- 0.036 against 0.7) | `make test`, pulsegen_check |
 | Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 439 macros, 532 comparisons and 10,670 port checks, 0 faults; 435 macros used at the ports, 4 compared only, each with its reason; every writable gain field written through the header's masks in range, and the limit flags of a tracked run checked through the header; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
-| Tests | all pass | 311 in the list: 310 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,506 checks | `make ci` (inside coverage) |
+| Tests | all pass | 317 in the list: 316 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,506 checks | `make ci` (inside coverage) |
 | RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_front 100% and 100% with the crossing rule of rising edges | `make ci` (coverage) |
 | Test plan cover points | every point | 308 of 310 hit, among them a dead-time loss at a step crossing that is no derivative crossing (274 hits), one of those on the fall of another pulse (205 hits), a step crossing and a derivative crossing that complete the edge before them (73 and 207 hits), an outcome set by leaving a repeated sample out (2 hits, rise_repeat) and a pile-up decision whose gate holds two edges closer than LAG (12 hits), P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; a late decision and its cause hit by the release stage testbench (rel_unit_*), whose points of the same name the report counts with the top level's; 2 waived because the design prevents them (one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
-| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 33 to 846 s beside coverage in the last run of make ci (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,135 s in the last run of make ci (1,619 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 126 s, 461 s and 510 s beside coverage in the last run of make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
-| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 260 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 72 in the table, every one run against its second-simulator test (361 s beside coverage in make ci): 69 killed, M20 and M54 shown equivalent and M16 waived; M63 to M66 on the step edge and the re-arm timer of cm_front (two control, two data) and M67 to M72 on the crossing, hold and completion logic of its rising edges (three control, three data), all ten killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,502 s (25.0 minutes) on 8 cores: lint and elab beside coverage with all 311 tests (gain_settling and gain_tracking the longest runs, 396 and 383 s, with the four classification shards of 236 to 246 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,135 s, gain proved in 260 s) and the 72 planted faults (361 s) beside it at a lower priority, each branch with a job server of its own. The run before took 1,781 s (29.7 minutes) | `.ci/run` |
+| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 68 to 1,417 s beside coverage in the last run of make ci (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,703 s in the last run of make ci (1,135 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 284 s, 800 s and 974 s beside coverage in the last run of make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
+| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 350 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 72 in the table, every one run against its second-simulator test (670 s beside coverage in make ci): 69 killed, M20 and M54 shown equivalent and M16 waived; M63 to M66 on the step edge and the re-arm timer of cm_front (two control, two data) and M67 to M72 on the crossing, hold and completion logic of its rising edges (three control, three data), all ten killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 2,092 s (34.9 minutes) on 8 cores, over the half hour: lint and elab beside coverage with all 317 tests (gain_settling and gain_tracking the longest runs, 688 and 674 s, with the four classification shards of 416 to 439 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,703 s, gain proved in 350 s) and the 72 planted faults (670 s) beside it at a lower priority, each branch with a job server of its own. The run before, with six tests fewer, took 1,502 s (25.0 minutes) | `.ci/run` |
 
 ## Known issues
 
@@ -396,11 +397,13 @@ corruption or hang.
   323 of 88,261 after 8 minutes). The fine-field checks of the gate-level
   tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
   module of its own, as make synth does.
-- make ci is bound by the CPU time of its checks on 8 cores. In the last run
-  the longest top-level runs, gain_settling and gain_tracking, took 396 and
-  383 s inside coverage, and release_t3 took 1,135 s of its 2,400 s budget
-  beside them. The length of make ci therefore varies with the load of the
-  machine by several minutes.
+- make ci took 34.9 minutes in the last run, against the aim of half an
+  hour, and 25.0 minutes in the run before with six tests fewer. It is bound
+  by the CPU time of its checks on 8 cores. In the last run the longest
+  top-level runs, gain_settling and gain_tracking, took 688 and 674 s inside
+  coverage (396 and 383 s in the run before), and release_t3 took 1,703 s of
+  its 2,400 s budget beside them. The length of make ci therefore varies with
+  the load of the machine by several minutes.
 - The fine-field proof of the release stage runs at four channels, queues
   of four and leads of at most 20 edges, with the spacing of 5 edges from
   the dead time assumed. Longer leads are argued, not proved (a proof with
