@@ -6,8 +6,9 @@
 # for the same tree. The second argument picks the set: release (the thirty
 # lines of every unit), bank (the bank logic of the second model bank),
 # multiclass (the logic of multi-class models), msr (the multiplicity
-# analyzer), tof (the time-of-flight unit and the fine store) or gain (the
-# gain tracking unit and its registers).
+# analyzer), tof (the time-of-flight unit and the fine store), gain (the
+# gain tracking unit and its registers) or macro (the two ASAP7 RAM
+# wrappers).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=${1:-77031}
@@ -73,6 +74,20 @@ fi
 if [ "$set_name" = gain ]; then
   both rtl/cm_gain.sv
   both rtl/cm_regs_gain.sv
+  exit 0
+fi
+
+# ASAP7 RAM wrappers: one control and one data line of each
+if [ "$set_name" = macro ]; then
+  # The first control lines drawn are elaboration-time code, on which no
+  # fault both elaborates and changes the design, and every other seed draws
+  # the same lines. The last line of the smallest larger draw that is new and
+  # takes such a fault stands in (six lines from cm_ram_1rw, two from
+  # cm_ram_1r1w)
+  draw control 6 rtl/asap7/cm_ram_1rw.sv | tail -n 1
+  draw data    1 rtl/asap7/cm_ram_1rw.sv
+  draw control 2 rtl/asap7/cm_ram_1r1w.sv | tail -n 1
+  draw data    1 rtl/asap7/cm_ram_1r1w.sv
   exit 0
 fi
 
