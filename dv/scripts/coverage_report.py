@@ -191,7 +191,10 @@ def excluded(fields, found, root):
 
 def structural(name):
     """True for a file with no procedural block and no conditional operator."""
-    text = re.sub(r"//.*|/\*.*?\*/", "", Path(name).read_text(), flags=re.S)
+    # Line comments are removed without re.S, which would carry them to the
+    # end of the file
+    text = re.sub(r"/\*.*?\*/", "", Path(name).read_text(), flags=re.S)
+    text = re.sub(r"//[^\n]*", "", text)
     return not re.search(r"\balways(_ff|_comb|_latch)?\b|\?", text)
 
 
