@@ -188,7 +188,9 @@ mutants:
 	  $(if $(MUTANTS),--only "$(MUTANTS)")
 
 # Line, branch and cover point coverage of every Verilator test of the list.
-# COVER_RUN=all runs the whole list in the same pass.
+# COVER_RUN=all runs the whole list in the same pass. The synthesis list is
+# one of the unit lists of the report, because the ASAP7 RAM wrappers are
+# built only there and by their unit benches.
 VERILATOR_COVERAGE  ?= verilator_coverage
 COVER_BUILD         ?= $(BUILD)/coverage
 COVER_TESTS         ?= $(shell awk '$$2 == "verilator" {print $$1}' $(TEST_LIST))
@@ -212,7 +214,7 @@ coverage:
 	$(VERILATOR_COVERAGE) --write $(COVER_BUILD)/merged.dat $$files; \
 	$(VERILATOR_COVERAGE) --annotate $(COVER_BUILD)/annotated $(COVER_BUILD)/merged.dat > /dev/null; \
 	$(PYTHON) dv/scripts/coverage_report.py --data $(COVER_BUILD)/merged.dat --target $(COVER_TARGET) \
-	  --units $(SIM_LIST) $(UNIT_LIST) --exclusions dv/tb/cm_tb_cover.vlt | tee $(COVER_BUILD)/report.txt || status=1; \
+	  --units $(SIM_LIST) $(SYN_LIST) $(UNIT_LIST) --exclusions dv/tb/cm_tb_cover.vlt | tee $(COVER_BUILD)/report.txt || status=1; \
 	exit $$status
 
 clean:

@@ -13,17 +13,21 @@ hit when a point that spans it was hit. A branch is one outcome of a decision: a
 else arm, a case item, or a side of a conditional operator. Verilator records
 these as line points marked if, elsif, else or case, and as branch points.
 
-Only files under rtl/ are counted. A unit of only instances and continuous
-assignments has no point. A cover point that the design cannot reach is waived
-in the control file with its reason, and is reported as waived rather than
-hit. A cover point of one group and name in several cover files, such as a
-unit bench that samples a point of the top level at the same register reads,
-is one point with the hits of all of them. The report fails when the database
-is missing or unreadable, when any other unit of the unit lists or a cover
-group has no point in it, when a cover group of the testbench is missing from
-the list, when an exclusion or waiver has no reason, when a figure is under
-the target, when a cover point was missed, and when a waived cover point was
-hit or is not in the database.
+Only files under rtl/ are counted, and of them only the generate branches that
+some testbench elaborated. A unit of only instances and continuous assignments
+has no point. The unit lists of make coverage are the simulation and synthesis
+file lists and the unit list, so the ASAP7 RAM wrappers, which only the
+synthesis list names and only their unit benches build, must have points and
+meet the target. A cover point that the design cannot reach is waived in the
+control file with its reason, and is reported as waived rather than hit. A
+cover point of one group and name in several cover files, such as a unit bench
+that samples a point of the top level at the same register reads, is one point
+with the hits of all of them. The report fails when the database is missing or
+unreadable, when any other unit of the unit lists or a cover group has no point
+in it, when a cover group of the testbench is missing from the list, when an
+exclusion or waiver has no reason, when a figure is under the target, when a
+cover point was missed, and when a waived cover point was hit or is not in the
+database.
 """
 
 import argparse
@@ -219,8 +223,8 @@ def main():
     try:
         points = read_points(args.data)
         exclusion_lines, waivers, problems = exclusions(args.exclusions)
-        expected = [name for units in args.units for name in unit_files(units)
-                    if not name.endswith("_pkg.sv")]
+        expected = list(dict.fromkeys(name for units in args.units for name in unit_files(units)
+                                      if not name.endswith("_pkg.sv")))
     except (OSError, ValueError) as error:
         print(f"coverage_report: {error}")
         return 1

@@ -45,6 +45,17 @@ coverage_off -file "*rtl/cm_regs_ring.sv" -lines 128
 // holds: default: ;
 coverage_off -file "*rtl/cm_tof.sv" -lines 87
 
+// The functions that choose the macro of the single-port wrapper are called
+// only to set its localparams. They run during elaboration alone, so no
+// simulation reaches their lines.
+// holds: function automatic macro_t macro_shape
+coverage_off -file "*rtl/asap7/cm_ram_1rw.sv" -lines 35-82
+
+// The functions that choose the macro of the register-file wrapper are called
+// only to set its localparams, as in the single-port wrapper.
+// holds: function automatic macro_t macro_shape
+coverage_off -file "*rtl/asap7/cm_ram_1r1w.sv" -lines 37-72
+
 // ============================================================================
 // Cover point waivers
 // ============================================================================
