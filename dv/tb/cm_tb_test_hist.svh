@@ -12,11 +12,13 @@
   localparam int unsigned BIN_FULL = (1 << HIST_BIN_W) - 1;
 
   task automatic hist_preset(input int bin, input int unsigned count);
-`ifndef GATE_LEVEL
+`ifdef GATE_LEVEL
+    tb_error("histogram presets need the RTL");
+`elsif MACRO_RAMS
+    tb_error("histogram presets need the RAM model of the simulation build");
+`else
     cm_tb.u_dut.u_hist.u_bins.memory_q[bin] = HIST_BIN_W'(count);
     cm_tb.u_dut.u_hist.u_cm_hist_checker.shadow_count[bin] = HIST_BIN_W'(count);
-`else
-    tb_error("histogram presets need the RTL");
 `endif
     cm_model_hist_preset(bin, count);
   endtask

@@ -13,14 +13,16 @@
     word = value[MSR_VALUE_W-1:0];
     @(posedge cm_tb.clk);
     #(AT_HOST);
-`ifndef GATE_LEVEL
+`ifdef GATE_LEVEL
+    tb_error("analyzer presets need the RTL");
+`elsif MACRO_RAMS
+    tb_error("analyzer presets need the RAM model of the simulation build");
+`else
     /* verilator lint_off WIDTH */
     if (r < MSR_R_A) cm_tb.u_dut.u_msr.u_bins_ra.u_ram.memory_q[r] = word;
     else if (r < MSR_R_TRIGGERS) cm_tb.u_dut.u_msr.u_bins_a.u_ram.memory_q[r-MSR_R_A] = word;
     else cm_tb.u_dut.u_msr.u_totals.total_q[r-MSR_R_TRIGGERS] = word;
     /* verilator lint_on WIDTH */
-`else
-    tb_error("analyzer presets need the RTL");
 `endif
     cm_msr_preset(r, value);
   endtask

@@ -97,7 +97,11 @@
   task automatic tof_preset(input int s, input int bin, input int unsigned value);
     @(posedge cm_tb.clk);
     #(AT_HOST);
-`ifndef GATE_LEVEL
+`ifdef GATE_LEVEL
+    tb_error("time-of-flight presets need the RTL");
+`elsif MACRO_RAMS
+    tb_error("time-of-flight presets need the RAM model of the simulation build");
+`else
     /* verilator lint_off WIDTH */
     case (s)
       0: cm_tb.u_dut.u_tof.g_slot[0].u_slot.u_bins.u_ram.memory_q[bin] = value;
@@ -110,8 +114,6 @@
       default: cm_tb.u_dut.u_tof.g_slot[7].u_slot.u_bins.u_ram.memory_q[bin] = value;
     endcase
     /* verilator lint_on WIDTH */
-`else
-    tb_error("time-of-flight presets need the RTL");
 `endif
     cm_tof_preset(s, bin, value);
   endtask
