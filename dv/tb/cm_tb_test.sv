@@ -171,6 +171,7 @@ module cm_tb_test
     TEST_BANK_SWAP_SUSTAINED,
     TEST_BANK_SWAP_BOUNDARY,
     TEST_BANK_SWAP_HISTOGRAM,
+    TEST_BANK_SWAP_FULL,
     TEST_BANK_ACCESS_RULES,
     TEST_MULTICLASS_SUSTAINED,
     TEST_MULTICLASS_REGISTERS,
@@ -258,6 +259,7 @@ module cm_tb_test
       "bank_swap_sustained":      return TEST_BANK_SWAP_SUSTAINED;
       "bank_swap_boundary":       return TEST_BANK_SWAP_BOUNDARY;
       "bank_swap_histogram":      return TEST_BANK_SWAP_HISTOGRAM;
+      "bank_swap_full":           return TEST_BANK_SWAP_FULL;
       "bank_access_rules":        return TEST_BANK_ACCESS_RULES;
       "multiclass_sustained":     return TEST_MULTICLASS_SUSTAINED;
       "multiclass_registers":     return TEST_MULTICLASS_REGISTERS;
@@ -611,6 +613,12 @@ module cm_tb_test
   initial begin : p_bank_swap_histogram
     wait (run_test == TEST_BANK_SWAP_HISTOGRAM);
     bank_swap_histogram();
+    run_done = 1'b1;
+  end
+
+  initial begin : p_bank_swap_full
+    wait (run_test == TEST_BANK_SWAP_FULL);
+    bank_swap_full();
     run_done = 1'b1;
   end
 

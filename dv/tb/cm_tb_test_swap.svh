@@ -1024,3 +1024,60 @@
     cm_tb.u_apb.read_ok(REG_HIST_DROPS, drops);
     if (drops != 0) tb_error($sformatf("bank_swap_histogram: HIST_DROPS %0d", drops));
   endtask
+
+  // ==========================================================================
+  // Swap to a full bank
+  // ==========================================================================
+  // Bank 1 holds 64 trees, whose nodes reach the upper address range of every
+  // node level, while bank 0 holds 8. Bank 1 is written and read back while
+  // idle, then swapped in and run back to back on every channel.
+  task automatic bank_swap_full();
+    string label;
+    int    counts[2];
+    int    spacing;
+    int    dead;
+    label = "bank_swap_full";
+    boot();
+    swap_reset();
+    generator_defaults();
+    cm_tb.u_adc.set_phase(16'(prng_next(prng)));
+    cm_tb.u_adc.start();
+    enable_channels('1);
+    load_model("model_random_T8.apb");
+    bank_trees[0] = tree_count;
+    load_bank(1, "model_random_T64.apb", 1'b0);
+    cm_tb.u_apb.write(REG_BANK_SEL, 0);
+    safe_latency();
+    cm_tb.u_ring.configure(RING_ADDR, 'h10000);
+    cm_tb.u_axi.configure_delays(prng_next(prng), 100, 100, 2);
+    start_run();
+    host_start(8000);
+    samples(80);
+
+    // Bank 0
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) fire(ch, 1.0 + 8 * ch, amplitude(300, 6000), coin());
+    samples(NUM_CHANNELS * 8 + 600);
+
+    arm_swap(tb_edge + SWAP_MARGIN);
+    wait_swap({label, " swap"});
+    wait_drained({label, " drain"});
+
+    // Bank 1, triggers T_b / 2 samples apart
+    spacing = (bank_trees[1] + 1) / 2;
+    dead = (engine_wait_bound(tree_max) + 2) / 2;
+    if ((latency + 15) / 16 > dead) dead = (latency + 15) / 16;
+    for (int round = 0; round < 4; round++) begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        fire((index * 5 + round * 3) % NUM_CHANNELS, 1.0 + index * spacing, amplitude(300, 6000), coin());
+      end
+      samples(NUM_CHANNELS * spacing + dead + 120);
+    end
+
+    host_stop();
+    stop_run(label, 1'b0);
+    check_record_banks(label, counts);
+    if (counts[0] != NUM_CHANNELS || counts[1] != 4 * NUM_CHANNELS) begin
+      tb_error($sformatf("%s: %0d bank-0 and %0d bank-1 records, %0d and %0d fired", label, counts[0],
+                         counts[1], NUM_CHANNELS, 4 * NUM_CHANNELS));
+    end
+  endtask
