@@ -80,7 +80,7 @@ fi
 # ASAP7 RAM wrappers: one control and one data line of each
 if [ "$set_name" = macro ]; then
   # The first control lines drawn are elaboration-time code, on which no
-  # fault both elaborates and changes the design, and every other seed draws
+  # fault both elaborates and changes the design, and the next seeds draw
   # the same lines. The last line of the smallest larger draw that is new and
   # takes such a fault stands in (six lines from cm_ram_1rw, two from
   # cm_ram_1r1w)
