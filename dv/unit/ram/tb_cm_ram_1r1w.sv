@@ -7,36 +7,43 @@ module tb_cm_ram_1r1w;
   // ==========================================================================
   // Shapes
   // ==========================================================================
-  // The first five are the shapes of cm_top, the rest the further tilings.
-  // BANK_DEPTH is the depth of one macro, or of the whole array where it is
-  // built in flops, so the last bank of a shape may be partly used.
-  localparam int unsigned SHAPES = 12;
+  // The first five are the shapes of cm_top, the rest the further tilings
+  localparam int unsigned SHAPES = 14;
 
-  localparam int unsigned DEPTH      [SHAPES] = '{ 32, 128,  64, 128, 128, 256, 512,  64,  96, 128,  32,  16};
-  localparam int unsigned WIDTH      [SHAPES] = '{105,  64,  48,  10,  32,  64,  64, 130,  46,  10,   8,   8};
-  localparam bit          FORCE_MACRO[SHAPES] = '{  0,   0,   0,   1,   0,   0,   0,   0,   0,   0,   0,   1};
-  localparam int unsigned BANK_DEPTH [SHAPES] = '{ 32, 128,  64, 128, 128, 128, 128,  64, 128, 128,  32,  32};
+  localparam int unsigned DEPTH      [SHAPES] = '{ 32, 128,  64, 128, 128, 256, 512,  64,  96, 128,  32,  16, 128,  64};
+  localparam int unsigned WIDTH      [SHAPES] = '{105,  64,  48,  10,  32,  64,  64, 130,  46,  10,   8,   8, 100,  65};
+  localparam bit          FORCE_MACRO[SHAPES] = '{  0,   0,   0,   1,   0,   0,   0,   0,   0,   0,   0,   1,   0,   0};
+
+  // Expected choice: macro depth and width, banks, columns and flop build.
+  // The shapes of cm_top take theirs from the Design Description, section 6.
+  // A flop build still names the macro that its rule weighed.
+  localparam int unsigned CHOSEN_DEPTH  [SHAPES] = '{ 32, 128,  64, 128, 128, 128, 128,  64, 128, 128,  32,  32, 128,  64};
+  localparam int unsigned CHOSEN_WIDTH  [SHAPES] = '{ 46,  64,  64,  64,  64,  64,  64,  64,  64,  64,  46,  46,  64,  64};
+  localparam int unsigned CHOSEN_BANKS  [SHAPES] = '{  1,   1,   1,   1,   1,   2,   4,   1,   1,   1,   1,   1,   1,   1};
+  localparam int unsigned CHOSEN_COLUMNS[SHAPES] = '{  3,   1,   1,   1,   1,   1,   1,   3,   1,   1,   1,   1,   2,   2};
+  localparam bit          CHOSEN_FLOPS  [SHAPES] = '{  0,   0,   0,   0,   0,   0,   0,   0,   0,   1,   1,   0,   0,   0};
 
   // A shape takes 8 DEPTH + 4,004 edges, 8,100 at the largest
   localparam int unsigned WATCHDOG_EDGES = 20000;
 
-  // Macro, banks x columns and the instance of cm_top
-  function automatic string layout(int unsigned index);
+  // Instance of cm_top or special case
+  function automatic string usage(int unsigned index);
     case (index)
-      0:       return "fakeregfile_32x46 1 x 3 cm_tree";
-      1:       return "fakeregfile_128x64 1 x 1 cm_fab_stage";
-      2:       return "fakeregfile_64x64 1 x 1 cm_msr";
-      3:       return "fakeregfile_128x64 1 x 1 forced cm_rel";
-      4:       return "fakeregfile_128x64 1 x 1 cm_tof_slot";
-      5:       return "fakeregfile_128x64 2 x 1";
-      6:       return "fakeregfile_128x64 4 x 1";
-      7:       return "fakeregfile_64x64 1 x 3";
-      8:       return "fakeregfile_128x64 1 x 1 partly used";
-      9:       return "flops";
-      10:      return "flops";
-      11:      return "fakeregfile_32x46 1 x 1 forced";
-      default: return "unknown";
+      0:       return "cm_tree";
+      1:       return "cm_fab_stage";
+      2:       return "cm_msr";
+      3:       return "forced cm_rel";
+      4:       return "cm_tof_slot";
+      8:       return "partly used";
+      11:      return "forced";
+      default: return "";
     endcase
+  endfunction
+
+  function automatic string chosen_macro(int unsigned index);
+    string macro = $sformatf("fakeregfile_%0dx%0d %0d x %0d", CHOSEN_DEPTH[index],
+                             CHOSEN_WIDTH[index], CHOSEN_BANKS[index], CHOSEN_COLUMNS[index]);
+    return CHOSEN_FLOPS[index] ? {"flops (", macro, ")"} : macro;
   endfunction
 
   function automatic string padded(string text, int unsigned length);
@@ -74,9 +81,11 @@ module tb_cm_ram_1r1w;
 
   for (genvar index = 0; index < SHAPES; index++) begin : g_shape
 
+    // A bank is one macro deep, or the whole array where it is built in
+    // flops, so the last bank of a shape may be partly used
     localparam int unsigned WORDS      = DEPTH[index];
     localparam int unsigned BITS       = WIDTH[index];
-    localparam int unsigned BANK_WORDS = BANK_DEPTH[index];
+    localparam int unsigned BANK_WORDS = CHOSEN_FLOPS[index] ? WORDS : CHOSEN_DEPTH[index];
     localparam int unsigned BANKS      = (WORDS + BANK_WORDS - 1) / BANK_WORDS;
     localparam int unsigned ADDR_W     = $clog2(WORDS);
     localparam int unsigned CHUNKS     = (BITS + 31) / 32;
@@ -373,10 +382,27 @@ module tb_cm_ram_1r1w;
         check(idle_cycles >= IDLE_FLOOR, $sformatf("%0d idle cycles, floor %0d", idle_cycles,
                                                    IDLE_FLOOR));
         $display("%s writes %6d  reads %6d  same-edge %5d  crossings %4d  errors %0d",
-                 padded($sformatf("%0d x %0d %s", WORDS, BITS, layout(index)), 44), writes, reads,
-                 same_reads, crossings, errors);
+                 padded($sformatf("%0d x %0d %s %s", WORDS, BITS, chosen_macro(index),
+                                  usage(index)), 54), writes, reads, same_reads, crossings, errors);
         reported = 1'b1;
       end
+    end
+
+    // ========================================================================
+    // Macro choice
+    // ========================================================================
+    // The wrapper's own localparams, compared before the first edge
+    initial begin
+      check(u_ram.MACRO_D == CHOSEN_DEPTH[index], $sformatf(
+            "macro depth %0d, expected %0d", u_ram.MACRO_D, CHOSEN_DEPTH[index]));
+      check(u_ram.MACRO_W == CHOSEN_WIDTH[index], $sformatf(
+            "macro width %0d, expected %0d", u_ram.MACRO_W, CHOSEN_WIDTH[index]));
+      check(u_ram.BANKS == CHOSEN_BANKS[index], $sformatf(
+            "%0d banks, expected %0d", u_ram.BANKS, CHOSEN_BANKS[index]));
+      check(u_ram.COLUMNS == CHOSEN_COLUMNS[index], $sformatf(
+            "%0d columns, expected %0d", u_ram.COLUMNS, CHOSEN_COLUMNS[index]));
+      check(u_ram.USE_FLOPS == CHOSEN_FLOPS[index], $sformatf(
+            "flop build %0d, expected %0d", u_ram.USE_FLOPS, CHOSEN_FLOPS[index]));
     end
 
     assign shape_reported[index] = reported;
