@@ -1,0 +1,26 @@
+// ============================================================================
+// fakeram_512x8.sv : simulation model of the fakeram_512x8 macro
+// ============================================================================
+
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  cm_gate_ram_1rw #(
+      .DEPTH(512),
+      .WIDTH(8)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
