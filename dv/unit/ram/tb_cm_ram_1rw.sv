@@ -7,41 +7,61 @@ module tb_cm_ram_1rw;
   // ==========================================================================
   // Shapes
   // ==========================================================================
-  // Depth and width of each wrapper instance, and the depth and width of the
-  // macro that it is expected to tile. The two flop builds are listed at
-  // their own shape.
+  // Depth and width of each wrapper instance, and the choice that the macro
+  // rule is expected to make for it: the macro's depth and width, the banks
+  // and columns of its tiling and the flop build. A flop build is listed with
+  // the macro whose fill decides it.
   typedef struct packed {
     int unsigned depth;
     int unsigned width;
-    int unsigned tile_depth;
-    int unsigned tile_width;
+    int unsigned macro_depth;
+    int unsigned macro_width;
+    int unsigned banks;
+    int unsigned columns;
+    bit          flops;
   } shape_t;
 
-  localparam int unsigned COUNT = 22;
+  localparam int unsigned COUNT = 36;
   // verilog_format: off
   localparam shape_t SHAPES[COUNT] = '{
-      '{ 256, 64,  256, 64},  // cm_wbuf
-      '{  64, 25,   64, 25},  // cm_tree node levels 0 to 5
-      '{ 128, 25,   64, 25},
-      '{ 256, 25,  256, 32},
-      '{ 512, 25,  256, 32},
-      '{1024, 25,  256, 32},
-      '{2048, 25, 2048, 39},
-      '{2048, 32, 2048, 39},  // cm_tree leaves
-      '{4096, 24, 2048, 39},  // cm_hist bins
-      '{2048, 35, 2048, 39},  // cm_msr_history
-      '{ 192, 25,   64, 25},  // three banks, one bank slot unused
-      '{ 320, 30,  256, 32},  // last bank partly used
-      '{  64, 50,   64, 25},  // two columns
-      '{  64, 75,   64, 25},  // three columns
-      '{ 256, 90,  256, 32},  // three columns with padding
-      '{ 512, 64,  256, 64},  // two banks
-      '{1024, 50,  256, 64},  // four banks
-      '{2048, 60,  256, 64},  // eight banks
-      '{2048, 78, 2048, 39},  // two columns
-      '{4096, 30, 2048, 39},  // two banks
-      '{  64,  8,   64,  8},  // flops
-      '{  16,  8,   16,  8}   // flops
+      '{ 256,  64,  256,  64,  1, 1, 1'b0},  // cm_wbuf
+      '{  64,  25,   64,  25,  1, 1, 1'b0},  // cm_tree node levels 0 to 5
+      '{ 128,  25,   64,  25,  2, 1, 1'b0},
+      '{ 256,  25,  256,  32,  1, 1, 1'b0},
+      '{ 512,  25,  256,  32,  2, 1, 1'b0},
+      '{1024,  25,  256,  32,  4, 1, 1'b0},
+      '{2048,  25, 2048,  39,  1, 1, 1'b0},
+      '{2048,  32, 2048,  39,  1, 1, 1'b0},  // cm_tree leaves
+      '{4096,  24, 2048,  39,  2, 1, 1'b0},  // cm_hist bins
+      '{2048,  35, 2048,  39,  1, 1, 1'b0},  // cm_msr_history
+      '{ 192,  25,   64,  25,  3, 1, 1'b0},  // three banks, one bank slot unused
+      '{ 320,  30,  256,  32,  2, 1, 1'b0},  // last bank partly used
+      '{  64,  50,   64,  25,  1, 2, 1'b0},  // two columns
+      '{  64,  75,   64,  25,  1, 3, 1'b0},  // three columns
+      '{ 256,  90,  256,  32,  1, 3, 1'b0},  // three columns with padding
+      '{ 512,  64,  256,  64,  2, 1, 1'b0},  // two banks
+      '{1024,  50,  256,  64,  4, 1, 1'b0},  // four banks
+      '{2048,  60,  256,  64,  8, 1, 1'b0},  // eight banks
+      '{2048,  78, 2048,  39,  1, 2, 1'b0},  // two columns
+      '{4096,  30, 2048,  39,  2, 1, 1'b0},  // two banks
+      '{  64,   8,   64,  20,  1, 1, 1'b1},  // flops
+      '{  16,   8,   64,  20,  1, 1, 1'b1},  // flops
+      // The rest of the macros. 32 x 20, 32 x 21, 32 x 22, 16 x 46 and 256 x 8
+      // fill exactly half of their macro, which is still built in the macro.
+      '{  32,  20,   64,  20,  1, 1, 1'b0},
+      '{  32,  21,   64,  21,  1, 1, 1'b0},
+      '{  32,  22,   64,  22,  1, 1, 1'b0},
+      '{  64,  26,   64,  28,  1, 1, 1'b0},
+      '{  16,  46,   32,  46,  1, 1, 1'b0},  // 4-bit port on a 5-bit macro address
+      '{ 256,   8,  512,   8,  1, 1, 1'b0},
+      '{ 512,   8,  512,   8,  1, 1, 1'b0},
+      '{ 128,  32,  128,  64,  1, 1, 1'b0},
+      '{ 256,  33,  256,  34,  1, 1, 1'b0},
+      '{ 256, 103,  256, 128,  1, 1, 1'b0},
+      '{ 256, 193,  256, 256,  1, 1, 1'b0},
+      '{ 256, 161,  256,  64,  1, 3, 1'b0},  // three columns
+      '{4096,  16,  512,   8,  8, 2, 1'b0},  // 16 macros, the most allowed
+      '{4096,  64,  256,  64, 16, 1, 1'b0}   // 16 banks
   };
   // verilog_format: on
 
@@ -50,14 +70,15 @@ module tb_cm_ram_1rw;
   localparam int unsigned ERROR_LIMIT = 20;
   localparam int unsigned CYCLE_LIMIT = 5 * 4096 + 2 * RANDOM_CYCLES;
 
-  function automatic string macro_of(int unsigned tile_width);
-    case (tile_width)
-      25:      return "fakeram7_64x25";
-      32:      return "fakeram7_256x32";
-      39:      return "fakeram7_2048x39";
-      64:      return "fakeram_256x64";
-      default: return "flops";
+  // Macro names by depth and width, in the two series of the PDK
+  function automatic string macro_name(int unsigned depth, int unsigned width);
+    string prefix;
+    case (width)
+      21, 25, 28, 32, 34, 39, 256: prefix = "fakeram7_";
+      64:                          prefix = depth == 128 ? "fakeram7_" : "fakeram_";
+      default:                     prefix = "fakeram_";
     endcase
+    return $sformatf("%s%0dx%0d", prefix, depth, width);
   endfunction
 
   function automatic string padded(input string text, input int unsigned length);
@@ -83,6 +104,7 @@ module tb_cm_ram_1rw;
   int unsigned crossings     [COUNT] = '{default: 0};
   int unsigned constant_words[COUNT] = '{default: 0};
   int unsigned mismatches    [COUNT] = '{default: 0};
+  bit          wrong_choices [COUNT] = '{default: 1'b0};
 
   initial begin
     clk    = 1'b0;
@@ -106,11 +128,15 @@ module tb_cm_ram_1rw;
   for (genvar index = 0; index < COUNT; index++) begin : g_ram
     localparam int unsigned DEPTH = SHAPES[index].depth;
     localparam int unsigned WIDTH = SHAPES[index].width;
-    localparam int unsigned TILE_DEPTH = SHAPES[index].tile_depth;
-    localparam int unsigned TILE_WIDTH = SHAPES[index].tile_width;
+    localparam int unsigned MACRO_DEPTH = SHAPES[index].macro_depth;
+    localparam int unsigned MACRO_WIDTH = SHAPES[index].macro_width;
+    localparam int unsigned BANKS = SHAPES[index].banks;
+    localparam int unsigned COLUMNS = SHAPES[index].columns;
+    localparam bit FLOPS = SHAPES[index].flops;
+    localparam int unsigned TILE_DEPTH = FLOPS ? DEPTH : MACRO_DEPTH;
+    localparam int unsigned TILE_WIDTH = FLOPS ? WIDTH : MACRO_WIDTH;
     localparam int unsigned ADDR_W = $clog2(DEPTH);
-    localparam int unsigned BANKS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned KEY_W = ADDR_W + 7;
+    localparam int unsigned KEY_W = ADDR_W + 9;
 
     logic              enable;
     logic              write;
@@ -165,13 +191,25 @@ module tb_cm_ram_1rw;
     endfunction
 
     // Column, instance and address folded into every column's slice. The
-    // instance is taken plus one, so no word of the first pass is all zeros.
+    // instance is taken plus one, so no word of the first pass is all zeros
+    // where the key fits in a slice. A narrower slice takes the XOR of the key
+    // bits that fall on each of its bits, so every address bit and the column
+    // still change it.
     function automatic logic [WIDTH-1:0] pattern(logic [ADDR_W-1:0] address);
-      logic [WIDTH-1:0] word;
-      logic [KEY_W-1:0] key;
+      logic        [WIDTH-1:0] word;
+      logic        [KEY_W-1:0] key;
+      int unsigned             slice_bit;
       for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
-        key = {2'(bit_index / TILE_WIDTH), 5'(index + 1), address};
-        word[bit_index] = key[(bit_index%TILE_WIDTH)%KEY_W];
+        key       = {3'(bit_index / TILE_WIDTH), 6'(index + 1), address};
+        slice_bit = bit_index % TILE_WIDTH;
+        if (TILE_WIDTH >= KEY_W) begin
+          word[bit_index] = key[slice_bit%KEY_W];
+        end else begin
+          word[bit_index] = 1'b0;
+          for (int unsigned key_bit = slice_bit; key_bit < KEY_W; key_bit += TILE_WIDTH) begin
+            word[bit_index] ^= key[key_bit];
+          end
+        end
       end
       return word;
     endfunction
@@ -310,6 +348,8 @@ module tb_cm_ram_1rw;
     // ------------------------------------------------------------------------
     initial begin
       int unsigned seed;
+      string       expected_macro;
+      string       chosen_macro;
       if (!$value$plusargs("seed=%d", seed)) begin
         seed = 1;
       end
@@ -325,6 +365,27 @@ module tb_cm_ram_1rw;
       random_phase  = 1'b0;
       foreach (defined_q[address]) defined_q[address] = 1'b0;
       foreach (edge_hits[corner]) edge_hits[corner] = 0;
+
+      // Macro choice against the table
+      expected_macro = macro_name(MACRO_DEPTH, MACRO_WIDTH);
+      chosen_macro   = macro_name(u_ram.MACRO_D, u_ram.MACRO_W);
+      if (u_ram.MACRO_D != MACRO_DEPTH || u_ram.MACRO_W != MACRO_WIDTH || u_ram.BANKS != BANKS ||
+          u_ram.COLUMNS != COLUMNS || u_ram.USE_FLOPS != FLOPS) begin
+        wrong_choices[index] = 1'b1;
+        fail($sformatf(
+             "%0dx%0d: chose %s in %0d banks x %0d columns, flops %0d, expected %s in %0d x %0d, flops %0d",
+             DEPTH,
+             WIDTH,
+             chosen_macro,
+             u_ram.BANKS,
+             u_ram.COLUMNS,
+             u_ram.USE_FLOPS,
+             expected_macro,
+             BANKS,
+             COLUMNS,
+             FLOPS
+             ));
+      end
       repeat (2) @(negedge clk);
 
       // Pattern up, read back, inverse down, read back
@@ -418,10 +479,10 @@ module tb_cm_ram_1rw;
     total_compares = 0;
     foreach (writes[index]) begin
       shape = SHAPES[index];
-      $write("ram %2d  %4d x %2d  %s  banks %0d  columns %0d", index, shape.depth, shape.width,
-             padded(macro_of(shape.tile_width), 16),
-             (shape.depth + shape.tile_depth - 1) / shape.tile_depth,
-             (shape.width + shape.tile_width - 1) / shape.tile_width);
+      $write("ram %2d  %4d x %3d  %s  banks %2d  columns %0d  %s  %s", index, shape.depth,
+             shape.width, padded(macro_name(shape.macro_depth, shape.macro_width), 16),
+             shape.banks, shape.columns, shape.flops ? "flops " : "macros",
+             wrong_choices[index] ? "wrong" : "ok   ");
       $display("  writes %6d  compared reads %6d  write reads %6d  crossings %5d  mismatches %0d",
                writes[index], compares[index], write_reads[index], crossings[index],
                mismatches[index]);
