@@ -79,12 +79,10 @@ fi
 
 # ASAP7 RAM wrappers: one control and one data line of each
 if [ "$set_name" = macro ]; then
-  # The first control lines drawn are elaboration-time code, on which no
-  # fault both elaborates and changes the design, and the next seeds draw
-  # the same lines. The last line of the smallest larger draw that is new and
-  # takes such a fault stands in (six lines from cm_ram_1rw, two from
-  # cm_ram_1r1w)
-  draw control 6 rtl/asap7/cm_ram_1rw.sv | tail -n 1
+  # The first control line drawn from each is elaboration-time code, on
+  # which no fault both elaborates and changes the design, and the next seeds
+  # draw the same line. The last line of a draw of two stands in
+  draw control 2 rtl/asap7/cm_ram_1rw.sv | tail -n 1
   draw data    1 rtl/asap7/cm_ram_1rw.sv
   draw control 2 rtl/asap7/cm_ram_1r1w.sv | tail -n 1
   draw data    1 rtl/asap7/cm_ram_1r1w.sv
