@@ -217,30 +217,22 @@ module tb_cm_ram_1rw;
     // ------------------------------------------------------------------------
     // One cycle
     // ------------------------------------------------------------------------
-    // Inputs change and rdata_o is sampled on the falling edge, away from the
-    // rising edge that both the wrapper and the reference act on.
+    // Inputs change on the falling edge, away from the rising edge that both
+    // the wrapper and the reference act on. rdata_o is sampled half a phase
+    // later, once the next access is on the ports, so that read data steered
+    // by the port address rather than by the registered bank fails.
     task automatic step(input bit enable_next, input bit write_next, input int unsigned addr_next,
                         input logic [WIDTH-1:0] data_next);
-      bit adjacent;
+      bit                      adjacent;
+      bit                      read_pending;
+      bit                      read_write;
+      int unsigned             read_addr;
+      logic        [WIDTH-1:0] read_expected;
       @(negedge clk);
-
-      // Read of the cycle before
-      if (check_pending) begin
-        compares[index]++;
-        write_reads[index] += check_write;
-        if (rdata !== expected) begin
-          mismatches[index]++;
-          fail($sformatf(
-               "%0dx%0d at %0d: read %h, expected %h, write cycle %0d",
-               DEPTH,
-               WIDTH,
-               last_addr,
-               rdata,
-               expected,
-               check_write
-               ));
-        end
-      end
+      read_pending  = check_pending;
+      read_write    = check_write;
+      read_addr     = last_addr;
+      read_expected = expected;
 
       // Counts of the random traffic
       if (random_phase && enable_next) begin
@@ -273,6 +265,25 @@ module tb_cm_ram_1rw;
       last_enable = enable_next;
       if (enable_next) begin
         last_addr = addr_next;
+      end
+
+      // Read of the cycle before
+      #0.5;
+      if (read_pending) begin
+        compares[index]++;
+        write_reads[index] += read_write;
+        if (rdata !== read_expected) begin
+          mismatches[index]++;
+          fail($sformatf(
+               "%0dx%0d at %0d: read %h, expected %h, write cycle %0d",
+               DEPTH,
+               WIDTH,
+               read_addr,
+               rdata,
+               read_expected,
+               read_write
+               ));
+        end
       end
     endtask
 
