@@ -153,7 +153,7 @@ branches have ended.
 | `elab` | the synthesis tool's check for latches, loops, undriven and multiply driven nets |
 | `coverage` | in make ci, every line of the test list (as `test`), with the Verilator models built for line and user coverage, then line and branch figures per RTL file and the test plan's cover points |
 | `formal` | the four-channel proofs of the engine path, the fine-field proof of the release stage, the analyzer's window-count proofs at a reduced history and the gain loop proof of cm_gain (SymbiYosys), dv/formal |
-| `mutants` | 77 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
+| `mutants` | 78 planted faults, each on a copy of the tree, against their tests in the second simulator, dv/mutants |
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
