@@ -157,7 +157,7 @@ branches have ended.
 
 `.ci/run` installs the Debian and Python packages these need when they are
 missing, fails naming any tool that no package gives, and runs the same
-command with one job per core (34.9 minutes on an 8-core machine in the
+command with one job per core (25.0 minutes on an 8-core machine in the
 last run, see the measured results). `make
 test` alone builds the Verilator models without coverage. `make
 synth` synthesizes the full design and prints every unit's cells, the
@@ -172,11 +172,11 @@ the README of tools/.
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, one module per file, file lists cm_sim.f and cm_syn.f, RAM wrappers for simulation (rtl/sim) and ASAP7 (rtl/asap7) |
-| dv/tb, dv/unit | top-level testbench of cm_top, unit testbenches of the pair datapath, cm_tree, cm_rel, cm_msr, cm_tof, cm_gain and the FIFO |
+| dv/tb, dv/unit | top-level testbench of cm_top, with file lists for the simulation and the synthesis build, unit testbenches of the pair datapath, cm_tree, cm_rel, cm_msr, cm_tof, cm_gain, the FIFO and the ASAP7 RAM wrappers |
 | dv/model, dv/gen | C reference model (DPI-C) and C pulse generator |
 | dv/scripts | model training and quantization, random trees, exact-fraction ratio check, float agreement, coverage report |
 | dv/checkers, dv/formal, dv/mutants | bound assertion checkers, four-channel proofs, planted faults |
-| dv/gate | macro simulation models and tests of the synthesized netlist |
+| dv/gate | macro simulation models, for the ASAP7 RAM wrappers and the synthesized netlist, and tests of the synthesized netlist |
 | dv/tests/cases | models written by the scripts of dv/scripts |
 | doc/ | specification, design description, physical design and design review |
 | sw/ | register header for software |
@@ -202,6 +202,8 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | Layout of every block at 533.33 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all thirteen blocks pass, every one laid out on this tree with a minimum delay of 0 ps beside the maximum of 375 ps on every port, so that hold is checked and repaired on every port path (Comrie-PSD Physical Design, sections 2 and 4). Worst setup +32.9 ps (cm_dma, WC), worst hold +12.7 ps (cm_tof, BC), worst hold on a port path +22.2 ps (cm_gain); cm_pair (17,487 cells, with the crossing rule of cm_front) +170.8 ps and +19.4 ps. Hold repair added about 50,000 buffers over the thirteen blocks (2,854 in cm_pair), 18,652 of them in cm_arb, which is laid out at 25% utilization, and cm_arb and cm_adc repair hold a second time after the clock tree | `make pnr`, `make pnr-report` |
 | Routed netlists against their RTL | equivalent | thirteen of thirteen equivalent, every block on its layout of this tree | `make equiv` |
 | Synthesized cm_top netlist | passes a top-level test, leaves reset from X with every control output known | gate_one_pair_one_tree, gate_capture_windows (80 of 80 entries), gate_reset_x, gate_tof_edges (all 1,024 bins of the eight slots equal to the model after each of its 8 phases), gate_tof_registers (every TOF_STATUS state seen), gate_tof_reset, gate_tof_sustained (200 us, bins counted well past 1), gate_gain_edges (every energy recomputed from its record and a replay of the loop), gate_gain_registers, gate_gain_reset, gate_pileup_on_fall (6 triggers and 6 counted losses) and gate_one_edge_per_rise (6 triggers, no loss) pass on this tree from unknown register values, 12 of 12, 8.8 minutes with synthesis | `make gate` |
+| ASAP7 RAM wrappers against a reference memory: every shape of cm_top, a shape for every macro the single-port wrapper can choose, 2 to 16 banks, 2 and 3 columns with padding, partly used banks, flop builds with and without FORCE_MACRO | every read equal to the reference, the old word on a write cycle and on a read of the address written in the same edge, the macro and tiling of every instance as the Design Description, section 6, gives | 0 differences in both simulators: 36 single-port instances with 470,572 writes and 1,113,465 compared reads, and 14 register-file instances with 58,027 writes and 59,893 compared reads in Verilator (58,299 and 60,060 in the second simulator); every macro choice as expected; both wrappers at 100% of lines and branches | `make test`, ram_1rw, ram_1r1w |
+| cm_top built from the synthesis file list, on the ASAP7 RAM wrappers and the macro models of dv/gate | every check of each test, as in the simulation build | 6 of 6 pass in the second simulator (back_to_back at T = 64, bank_swap_full, histogram, capture_windows, tof_edges and msr_edges: 1,537 strobes, 1,247 records and 30,888 register reads checked). A port monitor bound to both wrappers, run once outside the test list, saw every bank and column of every RAM of cm_top written and read back across the six. With the tile-enable fault of M73 planted in a copy, all six failed, and they still failed on port checks with the bound checkers left out | `make test`, asap7_* |
 | Strobes at exactly trigger + L | every strobe | every strobe of every test | `make test`, strobe monitor of every top-level test |
 | Late rule of the release stage alone (cm_rel with cm_regs beside it): leads of 2, 3, 4, 4,094, 4,095 and 4,096 edges with the queue empty, holding seven and holding eight entries, sixteen channels at one edge, around the wrap of the release counter, at L of 49, 1,024 and 4,095 | every lead of 3 to 4,095 strobed at t_r for one edge on its class with its fine field, every other lead dropped, counted in LATE_COUNT and raising its cause, with nothing else changed | 10 of 10 pass (five tests in both simulators), 41,956 decisions in Verilator, 3,325 strobed and 38,631 late, LATE_COUNT equal to the late count at every read; leads 3 and 4 behind a queued decision and in-range leads onto a full queue are not driven, because the specification rules them out | `make test`, rel_unit_* |
 | Engine wait, sixteen channels held together at L = L_min, T = 32 | at most W = 15 T + 31 = 511 | 480 | `make test`, all_channels_lmin |
@@ -255,15 +257,15 @@ list inside coverage, and `make test` runs the same tests without coverage.
 | cm_gain unit against the model: random decision streams at up to one per edge in any channel order, one channel on adjacent edges, energies at and around every window end and the range ends, random settings over their ranges and limits, commands and resets with decisions in flight | every A, G, limit pulse and busy equal to the model's at every edge | 12 of 12 pass (six tests in both simulators), 665,934 decisions in Verilator alone, among them 8,510 back-to-back steps of one channel | `make test`, gain_unit_* |
 | Compton mode and gain factor of the pulse generator | Klein-Nishina spectrum, smearing, scale, gain ramps and steps and the lock gain within stated standard errors, streams unchanged with the modes off | pass (about 400,000 draws a line, worst bin 2.3 standard errors, edge at 477.334 keV; the lock gain against brute-force counts of generated pulses, N_high / N_low 0.699 +- 0.036 against 0.7) | `make test`, pulsegen_check |
 | Register header against the specification and the block | every macro equal to the Interface Specification and to the block | 439 macros, 532 comparisons and 10,670 port checks, 0 faults; 435 macros used at the ports, 4 compared only, each with its reason; every writable gain field written through the header's masks in range, and the limit flags of a tracked run checked through the header; the header builds with every warning an error as C99 and C11 | `make test`, register_header (second simulator only), register_header_build |
-| Tests | all pass | 317 in the list: 316 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,506 checks | `make ci` (inside coverage) |
-| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_front 100% and 100% with the crossing rule of rising edges | `make ci` (coverage) |
+| Tests | all pass | 329 in the list: 328 passed and gain_swap_adjacent failed as a listed known issue in the run of `.ci/run` below; model_selftest checks the model with 2,506 checks | `make ci` (inside coverage) |
+| RTL line and branch coverage | 90% each | 99.5% of lines and 99.4% of branches, every file at least 94.2% and 94.1% (cm_hist); cm_front 100% and 100% with the crossing rule of rising edges; the two ASAP7 RAM wrappers 100% and 100% in their unit tests, with the functions that choose the macro excluded because they run only at elaboration | `make ci` (coverage) |
 | Test plan cover points | every point | 308 of 310 hit, among them a dead-time loss at a step crossing that is no derivative crossing (274 hits), one of those on the fall of another pulse (205 hits), a step crossing and a derivative crossing that complete the edge before them (73 and 207 hits), an outcome set by leaving a repeated sample out (2 hits, rise_repeat) and a pile-up decision whose gate holds two edges closer than LAG (12 hits), P = 0 with same-edge events, the 63-or-more bin of each histogram, a saturated bin and a saturated total, each refusal of START, CLEAR and a configuration write while CLEARING, FILLING, COUNTING and DRAINING, the count time's end, a host stop, each of the four taps starting in each of the seven frame slots, and the 28 of the time of flight: a same-edge pair, each window end inside and out, windows ending at the exactly-once bound and a pair skipped beyond it, a pair counted past the 2,048-edge reach, partners at the drop age and old enough to alias in 16 bits, sixteen refills pending, the saturation flag, ENABLE's edges on and off, and each refusal of CLEAR, ENABLE, TOF_SLOT and TOF_WINDOW while CLEARING, PAIRING and DRAINING, and the 51 of gain tracking hit: each window, every window end and the first energy outside it, a gamma of an untracked channel and a decision of another class in a window, A + addend at +K and -K (also with K = max(a, b)), each bound cutting and stopping a step both ways, G outside a lowered range stepped toward and away from it, each refusal of the gain registers, a CH_ENERGY reload with G moved and with A not 0, the clear of every A by each loop setting, an enable with A not 0, a GAIN_LIMIT clear and the cause; a late decision and its cause hit by the release stage testbench (rel_unit_*), whose points of the same name the report counts with the top level's; 2 waived because the design prevents them (one channel's decisions on adjacent edges, counted or not) | `make ci` (coverage) |
-| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 68 to 1,417 s beside coverage in the last run of make ci (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
-| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,703 s in the last run of make ci (1,135 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
-| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 284 s, 800 s and 974 s beside coverage in the last run of make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
-| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 350 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
-| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 72 in the table, every one run against its second-simulator test (670 s beside coverage in make ci): 69 killed, M20 and M54 shown equivalent and M16 waived; M63 to M66 on the step edge and the re-arm timer of cm_front (two control, two data) and M67 to M72 on the crossing, hold and completion logic of its rising edges (three control, three data), all ten killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
-| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 2,092 s (34.9 minutes) on 8 cores, over the half hour: lint and elab beside coverage with all 317 tests (gain_settling and gain_tracking the longest runs, 688 and 674 s, with the four classification shards of 416 to 439 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,703 s, gain proved in 350 s) and the 72 planted faults (670 s) beside it at a lower priority, each branch with a job server of its own. The run before, with six tests fewer, took 1,502 s (25.0 minutes) | `.ci/run` |
+| Analyzer window counts, four channels, a history of 8 words | each window count equals the events of its gate | proved unbounded (k-induction) at four fixed settings, P, G, D of 0, 1, 1 and 2, 3, 7 and 0, 1, 39 and 4, 12, 28, the last two at the largest D + G of the reduced history, in 40 to 723 s beside coverage in the last run of make ci (msr_p0, msr_mid, msr_far, msr_wide); with the three free the task msr did not close in its budget of 1,500 s and is reported as KNOWN (known issue) | `make formal` |
+| Four-channel proofs | wait bound with the two banks' T_b free and unequal, nothing lost or duplicated across swaps | the 8 engine tasks pass, the longest (release_t3) in 1,042 s in the last run of make ci (1,703 s in the run before), run beside coverage at a lower priority with a budget of 2,400 s a task (1,500 s for the known task msr): the wait bound at T_max with both T_b free (up to 3), slot ownership and the bank of every held pulse proved unbounded (tasks arb and swap); loss, duplication and release queues bounded at depths 39, 43 and 48 (T_max = 1, 2, 3, T_b of the banks 1 and 1, 2 and 1, 3 and 1, swaps free); every reachable cover reached, 3 proved unreachable | `make formal` |
+| Fine fields of the release stage, four channels, queues of four | every field presented with a strobe the one pushed with its decision, none lost or duplicated, no strobe without a queued decision | proved unbounded by k-induction (task rel_fine, leads of at most 20 edges, releases of a channel at least 5 apart, counter wrap included), 26 s alone; the covers reached, 13 of 13 in rel_fine_cover and the third and fourth places of a queue and the wrap in rel_fine_deep; 155 s, 382 s and 409 s beside coverage in the last run of make ci; five faults planted in copies of cm_rel each fail the proof; the same property as concurrent SVA in formal_rel and in every top-level test | `make formal` |
+| Gain loop of cm_gain, four channels, any decision stream of at most one decision per edge, settings in range and constant in flight, commands only while idle | every A, G and limit pulse equal to a one-decision-at-a-time reference | proved unbounded by k-induction of length 6 (task gain, 34 s alone and 223 s beside coverage in the last run of make ci), 11 of 11 covers reached (gain_cover); the same reference as concurrent SVA in cm_gain_ref_checker, bound in every top-level test and the unit bench, and the harness run at random in both simulators (formal_gain); every planted fault tried in copies of cm_gain failed the proof or was shown equivalent | `make formal` |
+| Planted faults | 30, every one killed or shown equivalent, at most two waived, at least four more from each later feature | 78 in the table, every one run against its second-simulator test (314 s beside coverage in make ci): 75 killed, M20 and M54 shown equivalent and M16 waived; M73 on the tile enable of the ASAP7 single-port RAM wrapper, killed by asap7_capture_windows, M74 to M77 drawn from the two ASAP7 RAM wrappers (two control, two data) and M78 on the read select of the banked single-port wrapper, all five killed by the unit tests ram_1rw and ram_1r1w; M63 to M66 on the step edge and the re-arm timer of cm_front (two control, two data) and M67 to M72 on the crossing, hold and completion logic of its rising edges (three control, three data), all ten killed; M58 to M61 from cm_gain and cm_regs_gain (two control, two data), all four killed; M62, placed on the late compare of cm_rel, killed by rel_unit_empty | `make ci` (mutants) |
+| CI run on an 8-core machine | passes, in about half an hour | `.ci/run` on a fresh clone with an empty HOME and FLOW_HOME unset, of this tree before the commit of these figures, passed in 1,501 s (25.0 minutes) on 8 cores: lint and elab beside coverage with all 329 tests (gain_settling and gain_tracking the longest runs, 343 and 346 s, with the four classification shards of 210 to 226 s beside them), the proofs (18 tasks, 17 passed and msr KNOWN at its time-out, release_t3 the longest at 1,042 s, gain proved in 223 s) and the 78 planted faults (314 s) beside it at a lower priority, each branch with a job server of its own. The run before, with twelve tests and six planted faults fewer, took 2,092 s (34.9 minutes) | `.ci/run` |
 
 ## Known issues
 
@@ -397,13 +399,6 @@ corruption or hang.
   323 of 88,261 after 8 minutes). The fine-field checks of the gate-level
   tests read the port of cm_tof, so they need synthesis to keep cm_tof as a
   module of its own, as make synth does.
-- make ci took 34.9 minutes in the last run, against the aim of half an
-  hour, and 25.0 minutes in the run before with six tests fewer. It is bound
-  by the CPU time of its checks on 8 cores. In the last run the longest
-  top-level runs, gain_settling and gain_tracking, took 688 and 674 s inside
-  coverage (396 and 383 s in the run before), and release_t3 took 1,703 s of
-  its 2,400 s budget beside them. The length of make ci therefore varies with
-  the load of the machine by several minutes.
 - The fine-field proof of the release stage runs at four channels, queues
   of four and leads of at most 20 edges, with the spacing of 5 edges from
   the dead time assumed. Longer leads are argued, not proved (a proof with
@@ -413,6 +408,12 @@ corruption or hang.
   top-level test.
 - An APB access to the model window waits for the tree engine's answer with
   no time-out.
+- make ci is bound by the CPU time of its checks on 8 cores, so its length
+  varies with the load of the machine. It took 25.0 minutes in the last run
+  and 34.9 minutes in the run before, whose checks differed only by the
+  twelve tests and six planted faults that the last run added, and in which
+  gain_settling and gain_tracking took twice as long and release_t3 1.6
+  times as long.
 - Idle-only writes other than the model page (LATENCY, TREE_MAX, channel and
   gain settings) are judged at their completion edge when they meet the edge
   at which STATUS.IDLE is set, and the Interface Specification gives no
@@ -451,3 +452,38 @@ corruption or hang.
 - The gain proof runs at four channels from reset, with the settings free
   but constant while a decision is in flight. A reset in mid-run is outside
   it, and the unit bench and gain_reset check it in simulation.
+- The tests of cm_top built from the synthesis file list, on the ASAP7 RAM
+  wrappers and the macro models (asap7_*), run in the second simulator only,
+  because a second top-level Verilator build would add 20 to 30 minutes of
+  CPU to make ci. The wrappers run in Verilator in their unit tests. The
+  tests that preset words of the simulation RAM model (hist_saturation,
+  msr_saturation, tof_saturation and register_header) cannot run in that
+  build. Of the six, only back_to_back at T = 64, bank_swap_full and
+  histogram reach the upper banks of the single-port RAMs.
+- The bin arrays of cm_msr and cm_tof rely on the register-file macro
+  returning the old word when a read and a write meet on one address at one
+  edge. The ASAP7 fakeregfile views do not define this case, and only the
+  macro models of dv/gate give the old word. The write mask of those macros
+  is taken as active high (a 1 writes the bit), which the views do not state
+  either, and the wrapper ties every mask bit to 1.
+- The macro models of dv/gate drop an enabled write whose write enable or
+  address is unknown, where the behavioural models of the platform spoil the
+  whole array. The gate-level tests from unknown register values are
+  therefore judged with the more lenient model.
+- The register-file wrapper stops the elaboration of a shape of 13 bits or
+  fewer (macro index 3 has no instance), because its cost loop runs over more
+  entries than its table of three macros holds. The single-port wrapper
+  applies its limit of 16 macros after it has chosen the cheapest tiling, so
+  a shape such as 4096 x 40 is refused although 16 fakeram_256x64 would hold
+  it, and no shape within the limit chooses its fakeram7_64x256 arm. No
+  instance of cm_top is affected.
+- Some one-line faults of the RAM wrappers can be seen at no output, because
+  they change only what the RAM contract leaves undefined (read data after a
+  cycle without a read, reads of an unselected bank, the padding columns and
+  the unused bank slots), or only the area, or nothing (a tie in the macro
+  cost, which no shape reaches). An access at an address at or above the
+  depth also differs between the builds: the ASAP7 wrapper keeps the word in
+  a partly used bank or reads 0 from an unused bank slot, where the
+  simulation model drops the write and reads X. Every RAM of cm_top has a
+  power-of-two depth that its tiles fill, and no checker asserts that
+  addresses stay below the depth.
